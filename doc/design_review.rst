@@ -1,0 +1,192 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who worked
+concrete cases through it. Each row gives the failing case, its severity,
+the fix taken into the architecture (or the reason for none) and the test
+or run that covers it. A covering test named "planned" does not exist yet.
+The state of every test is in ``dv/tests/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-1
+     - critical
+     - Ring of load A, load B, matmul into RC, store RC. The store reaches
+       the DMA before the sequencer has registered its drain write to RC,
+       finds no older write and copies stale C. A load placed after a
+       matmul can likewise overwrite its resident A panel between N tiles.
+     - Every scratchpad range of a command is registered at decode, in
+       ring order, so age is ring order. A queue head enters its engine
+       only when all its ranges are granted. Until the scoreboard exists,
+       one load, store or matmul runs at a time.
+     - planned: top-level ring with slow loads and a fast store path;
+       formal proof of age-ordered grants
+   * - DR-2
+     - high
+     - A load at the DMA queue head waits for a running matmul's read of
+       RA while the matmul's B prefetch queues behind it on the same DMA.
+       A post-process holding the post-processor blocks the matmul's last
+       drain.
+     - A waiting command holds no engine. The sequencer's prefetch and
+       store traffic has its own DMA queue, served first. Scoreboard
+       entries are reserved for the oldest command's tiles.
+     - planned: matmul with B in memory and resident A, followed by a load
+       into A and a post-process of C
+   * - DR-3
+     - high
+     - SLVERR on burst 5 of a load while a matmul that reads its region
+       waits on the scoreboard. Nothing releases the waiter and no record
+       is written. Outstanding reads of the failed job can reach a
+       restarted engine.
+     - On error, entries and waiters of younger commands are flushed, a
+       blocked semaphore wait is released, the array empties, every
+       outstanding AXI transfer drains, then younger commands retire as
+       CANCELLED.
+     - top-level error-injection tests on load reads, store writes,
+       fetches, records and signal writes; abort with bursts outstanding
+   * - DR-4
+     - high
+     - SLVERR on the write of command 7's record gives command 7 a second
+       record, and a completion ring base that decodes to DECERR makes
+       the cancel sweep loop.
+     - Record errors have their own causes. RETIRED advances only on OKAY,
+       no record is written after a failed one, and the slot of the first
+       command without a record is latched.
+     - top-level record-error tests checking at most one record per
+       command
+   * - DR-5
+     - high
+     - Matmul E4M3 x E4M3 followed by E5M2 x E4M3 while rows of the first
+       are still in the array and reduction when global mode bits switch.
+       With M = 1 the drain starts before the last column's update lands.
+     - A pass tag (formats, half, row, first and last markers) travels with
+       each row and sets the mode in the PEs, reduction and accumulator.
+       The drain waits for the last-row marker at the last column's write
+       port.
+     - accumulator unit test (M = 1, drain ordering); top-level M = 1
+       GEMMs; back-to-back format pairs planned with FP support
+   * - DR-6
+     - medium
+     - tanh(2^-40) returns 0 from fixed-point CORDIC, tanh(-0) returns +0,
+       and tanh(-88.5) overflows to -Inf in the quotient form.
+     - tanh returns x below 2^-12 and uses 1 - 2/(e^2|x| + 1) for large
+       arguments with the sign applied last.
+     - planned: special-function sweep with exponent boundaries, -0,
+       subnormals and saturation
+   * - DR-7
+     - medium
+     - 255 x 255 at K = 65,536 gives 0xFE010000, which a signed conversion
+       reads as -33,488,896, so saturating INT8 output gives -128.
+     - The signedness travels with the accumulator, and unsigned sums
+       convert as unsigned.
+     - top-level u8 x u8 GEMM with sums near 2^32 (raw INT32 now; INT8
+       and FP32 outputs planned)
+   * - DR-8
+     - critical
+     - Large build, FP8, M = N = 512, K = 128: a tile computes in 1,024
+       cycles but drains in 2,048, so the next tile on the same half
+       overwrites rows before they are drained.
+     - Each accumulator half has an ownership flag taken by the sequencer
+       and released by the drain. Tile time is max(passes x M, M x C / L).
+     - accumulator unit test (ownership); planned: short-K GEMMs with large
+       M and N on both builds
+   * - DR-9
+     - high
+     - Transposed A. One row FIFO of the skew runs empty for a cycle
+       because its read lost a bank cycle, so that array row slips by one
+       and later products land on the neighbouring output row.
+     - A row is launched only when all its elements and scales are
+       present, decided once per row, and fixed delay lines give the skew.
+       Transposed A is gathered a block at a time into a double buffer.
+     - feeder unit test (row launch under scratchpad contention);
+       planned: transposed GEMMs under contention
+   * - DR-10
+     - medium
+     - 512 cubed INT8 with C stored to memory: the last tile's store waits
+       for its whole drain (about 88%). With operands in memory the first
+       N tile waits for all of A (about 80%).
+     - Drain and store proceed in row groups. The first N tile runs in
+       64-row sub-tiles behind the arriving A panel, the last tile in
+       shorter sub-tiles.
+     - planned: make perf on both builds against 90% and 80%
+   * - DR-11
+     - high
+     - Neither build can be laid out, nor the large build synthesized flat,
+       within 24 GB. The large array alone is about 5 million cells.
+     - make pnr runs units under 40,000 cells whole and the others at
+       reduced sizes. make synth is hierarchical with the PE, FP32 adder
+       and CORDIC stage synthesized once.
+     - planned: make synth and make pnr
+   * - DR-12
+     - high
+     - The small build cannot hold the 512 KiB of operands of the 512 cubed
+       GEMM in its 256 KiB scratchpad, and the plan had replaced the
+       target with a streaming run.
+     - The target stays as written and is listed as missed for capacity.
+       The streaming figure is reported beside it under its own name.
+     - planned: make perf prints both lines for the small build
+   * - DR-13
+     - medium
+     - Two carry-propagate CORDIC iterations in one stage take about
+       2.35 ns.
+     - One iteration per stage, or two only in the radix-4 redundant form.
+     - planned: make synth timing of the CORDIC stage
+   * - DR-14
+     - high
+     - A long matmul (command 0) and an independent load (command 1) run
+       together, and command 1 gets SLVERR. If an error stops every engine
+       as an abort does, command 0 never finishes, never retires, and
+       command 1's failure is never reported.
+     - An error stops only the failing command and younger ones. Engines
+       keep serving older commands until they retire, then drain and
+       halt. Abort alone stops everything at once. One engine command at a
+       time, as built now, meets this trivially.
+     - top-level error tests with an older command in flight; planned with
+       the scoreboard: concurrent older matmul
+   * - DR-15
+     - medium
+     - Large build, FP4 with scales, M = 2, K = 32. A pass covers four
+       blocks, three past K. The scale byte after row 0's only scale is
+       row 1's 0xFF, which would make row 0's result NaN.
+     - Blocks that start at or past K take scale 127 on both operands in
+       the feeder, and stored scale bytes past a row's last block are
+       never used.
+     - planned with FP support: 0xFF placed after each scale row
+   * - DR-16
+     - medium
+     - Command 0 stores scratchpad X to memory P, command 1 loads P into a
+       disjoint scratchpad range. No scratchpad hazard exists, and AXI
+       does not order the load's read after the store's write, so command
+       1 can read old data.
+     - Memory accesses of different commands are ordered only by an
+       intervening fence, signal or interrupt command, and stores and
+       matmuls retire only after their last write response. The model
+       and the random tests follow this rule.
+     - top-level random rings (a fence separates dependent memory
+       accesses)
+   * - DR-17
+     - high
+     - rst_n is pulsed on one engine while the interconnect keeps running
+       with reads and part of a write burst outstanding. Old read beats
+       return with reused IDs and the interconnect takes the rest of the
+       old burst from the next one.
+     - rst_n must reset the attached AXI port too. An engine-only reset is
+       allowed only after an abort has drained every transfer.
+     - top-level reset in mid-traffic with the memory model reset alike
+   * - DR-18
+     - high
+     - Abort in pass 3 of 8 of a tile. The last-row marker never enters
+       the array, so the drain never starts and the half stays owned. A
+       later matmul needing that half waits forever.
+     - On abort or error drain, once the accumulator pipeline is empty,
+       pending drains are cancelled and both halves released before idle
+       is reported.
+     - accumulator unit test (abort in mid-tile); top-level abort during
+       a matmul followed by two more matmuls

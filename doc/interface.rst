@@ -1,0 +1,806 @@
+Jumilla-MXU interface specification
+===================================
+
+Jumilla-MXU is a matrix engine that software drives through a ring of
+64-byte commands in memory. The engine fetches commands over its AXI4
+master, moves operands between memory and its scratchpad, multiplies them
+in a weight-stationary PE array and writes results and a completion record
+for every command. Registers are reached through an AXI4-Lite slave. This
+document specifies everything that can be observed at the ports of
+``jm_mxu_top``.
+
+Builds
+------
+
+``jm_mxu_top`` has one parameter, ``BUILD`` (type ``jm_pkg::jm_build_e``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Large (``JM_BUILD_LARGE``)
+     - Small (``JM_BUILD_SMALL``)
+   * - PE array, rows (R, along K) by columns (C, along N)
+     - 64 x 64
+     - 16 x 16
+   * - Scratchpad
+     - 1 MiB, 16 banks, 64-byte lines
+     - 256 KiB, 8 banks, 32-byte lines
+   * - Accumulator
+     - 2 halves of 512 rows x 64 columns
+     - 2 halves of 512 rows x 16 columns
+   * - Post-processing lanes (L)
+     - 16
+     - 4
+   * - AXI4 master data width
+     - 512 bits
+     - 128 bits
+
+Clock and reset
+---------------
+
+The block has one clock (``clk``) and one active-low asynchronous reset
+(``rst_n``). Reset assertion takes effect at once; release is synchronized
+inside the block and completes on the second rising edge of ``clk`` after
+``rst_n`` rises. While the block is in reset, and until that second edge,
+every ready output (``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``m_axi_rready``, ``m_axi_bready``) is 0 and every valid
+output is 0, so no port accepts or starts a transfer. ``irq`` is 0.
+
+Reset returns every register to its reset value and discards every
+transfer in progress. An AXI4 master cannot abandon a transfer that it has
+started, so ``rst_n`` must also reset the AXI interconnect port attached to
+``m_axi_*`` and the AXI4-Lite master driving ``s_axil_*``, discarding their
+outstanding transfers. Read data or write responses of transfers issued
+before the reset must never be returned after it, because the engine
+reuses its IDs. To reset the engine alone while the interconnect keeps
+running, software must first write CTRL.ABORT, wait until STATUS.BUSY and
+STATUS.ABORTING are both 0 (nothing is then outstanding on the master), and
+only then assert ``rst_n``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 480 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - AXI4-Lite slave
+     - address 12, data 32
+     - register access (AWPROT and ARPROT are ignored)
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - AXI4 master
+     - address 48, data 512 (large) or 128 (small), ID 4
+     - memory traffic (no AxLOCK, AxQOS, AxREGION or user signals)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of INT_STATUS and INT_ENABLE
+
+The master uses INCR bursts (AxBURST = 01), AxSIZE equal to the bus width
+except for completion records and semaphore writes, AxCACHE = 0011 and
+AxPROT = 000. No burst is longer than 1 KiB or crosses a 4 KiB boundary.
+At most 64 read bursts and 32 write bursts are outstanding. Write data is
+sent in the order of the AW handshakes. The engine needs responses in order
+only per ID. It uses these IDs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Traffic
+   * - 0x0
+     - command fetch (reads)
+   * - 0x4
+     - DMA reads (loads, operand prefetch)
+   * - 0x8
+     - completion records and semaphore signal writes
+   * - 0xC
+     - DMA writes (stores)
+
+The memory may return responses of different IDs in any order and may
+interleave read data of different IDs.
+
+Registers
+---------
+
+All registers are 32 bits wide at 4-byte aligned offsets. Accesses to an
+offset not listed return SLVERR (reads return 0). A write with WSTRB other
+than 0xF updates only the enabled bytes. Writes marked "disabled only"
+return SLVERR and change nothing while CTRL.ENABLE is 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4A4D5855
+     - identification
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - interface version
+   * - 0x008
+     - CONFIG0
+     - RO
+     - build
+     - [7:0] array rows, [15:8] array columns, [23:16] post-processing lanes
+   * - 0x00C
+     - CONFIG1
+     - RO
+     - build
+     - [15:0] scratchpad size in KiB, [31:16] AXI data width in bits
+   * - 0x010
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE, [1] ABORT (write 1, reads 0), [2] CLEAR_ERROR (write 1, reads 0)
+   * - 0x014
+     - STATUS
+     - RO
+     - 0
+     - [0] BUSY, [1] HALTED, [2] ABORTING
+   * - 0x020
+     - RING_BASE_LO
+     - RW, disabled only
+     - 0
+     - command ring base address [31:6]; bits [5:0] read 0
+   * - 0x024
+     - RING_BASE_HI
+     - RW, disabled only
+     - 0
+     - [15:0] command ring base address [47:32]
+   * - 0x028
+     - RING_SIZE
+     - RW, disabled only
+     - 1
+     - [4:0] log2 of the number of ring slots, 1 to 16 (other values return SLVERR)
+   * - 0x02C
+     - RING_HEAD
+     - RW, disabled and not busy only
+     - 0
+     - [15:0] slot of the oldest command not yet retired
+   * - 0x030
+     - RING_TAIL
+     - RW
+     - 0
+     - [15:0] doorbell, the slot after the last command written; masked to the ring size
+   * - 0x034
+     - CQ_BASE_LO
+     - RW, disabled only
+     - 0
+     - completion ring base address [31:3]; bits [2:0] read 0
+   * - 0x038
+     - CQ_BASE_HI
+     - RW, disabled only
+     - 0
+     - [15:0] completion ring base address [47:32]
+   * - 0x03C
+     - RETIRED
+     - RO
+     - 0
+     - number of records written with an OKAY response, wrapping at 2^32
+   * - 0x040
+     - ERR_CAUSE
+     - RO
+     - 0
+     - [7:0] cause of the latched error (table below)
+   * - 0x044
+     - ERR_INDEX
+     - RO
+     - 0
+     - [15:0] slot of the failing command, or of the first command without a record
+   * - 0x048
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - faulting AXI address [31:0] for AXI causes, else 0
+   * - 0x04C
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - [15:0] faulting AXI address [47:32]
+   * - 0x050
+     - INT_STATUS
+     - W1C
+     - 0
+     - [7:0] interrupt commands by vector, [8] error halt, [9] abort done
+   * - 0x054
+     - INT_ENABLE
+     - RW
+     - 0
+     - [9:0] enables for INT_STATUS
+   * - 0x060
+     - CYCLES_LO
+     - RO
+     - 0
+     - cycles with STATUS.BUSY = 1, bits [31:0]; the read latches bits [63:32]
+   * - 0x064
+     - CYCLES_HI
+     - RO
+     - 0
+     - bits [63:32] latched by the last CYCLES_LO read
+   * - 0x068
+     - ACTIVE_LO
+     - RO
+     - 0
+     - valid activation rows launched into the array, bits [31:0]; the read latches bits [63:32]
+   * - 0x06C
+     - ACTIVE_HI
+     - RO
+     - 0
+     - bits [63:32] latched by the last ACTIVE_LO read
+   * - 0x080 + 4i
+     - SEMi (i = 0 to 15)
+     - RW
+     - 0
+     - semaphore i
+
+Array utilization is ACTIVE divided by CYCLES. A valid row performs R x C
+multiply-accumulates (2 x R x C at FP4).
+
+STATUS.BUSY is 1 while any command has been fetched and not retired, while
+a fetch, record or signal transfer is outstanding, and while an abort or
+an error drain is in progress. STATUS.HALTED is 1 from the end of an error
+drain until CLEAR_ERROR. STATUS.ABORTING is 1 from an ABORT write until the
+abort completes.
+
+The C header ``sw/jm_mxu_regs.h`` gives these offsets, fields and the
+command layouts.
+
+Command ring
+------------
+
+The ring holds 2^RING_SIZE slots of 64 bytes at RING_BASE (slot i at
+RING_BASE + 64 i). Software writes commands into the slots from RING_TAIL
+on and then writes the new RING_TAIL. The ring is empty when head equals
+tail, so software keeps one slot free. Software may overwrite a slot once
+RING_HEAD has passed it.
+
+While ENABLE is 1 and HALTED is 0, the engine fetches the commands between
+its fetch pointer and RING_TAIL, several ahead of execution. When ENABLE
+changes from 0 to 1, the fetch pointer is set to RING_HEAD. Clearing ENABLE
+stops further fetches; commands already fetched complete. A RING_TAIL write
+may come at any time, also while commands run and while the engine is
+halted. It only adds commands. A tail value that moves the tail backwards
+past commands not yet fetched is a software error with undefined results.
+
+Commands
+--------
+
+Every command is 64 bytes, little-endian. Bytes 0 to 3 are common:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0
+     - opcode
+     - 1 load, 2 store, 3 matmul, 4 post-process, 5 semaphore wait, 6 semaphore signal, 7 fence, 8 interrupt
+   * - 1
+     - flags
+     - per opcode, unused bits must be 0
+   * - 2-3
+     - tag
+     - any value, copied into the completion record
+
+Every byte and bit marked reserved must be 0. A command with an opcode
+outside 1 to 8 fails with cause OPCODE. A command with any other illegal
+field fails with cause FIELD, except a scratchpad range outside the
+scratchpad, which fails with cause RANGE.
+
+Load and store
+~~~~~~~~~~~~~~
+
+A load copies memory into the scratchpad and a store copies the scratchpad
+into memory. Both move ``count2`` planes of ``count1`` rows of
+``row_bytes`` bytes. Row (i1, i2) is at memory address
+``mem_addr + i2 mem_stride2 + i1 mem_stride1`` and at scratchpad address
+``spad_addr + i2 spad_stride2 + i1 spad_stride1``. Addresses and lengths
+are byte-granular. Rows are copied with i1 innermost. Where two destination
+rows overlap, the overlapping bytes are undefined.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Legal values
+   * - 1
+     - flags
+     - 0
+   * - 4-7
+     - row_bytes
+     - 1 to the scratchpad size
+   * - 8-15
+     - mem_addr
+     - below 2^48
+   * - 16-19
+     - spad_addr
+     - see range rule
+   * - 20-21
+     - count1
+     - 1 to 65,535
+   * - 22-23
+     - count2
+     - 1 to 65,535
+   * - 24-27
+     - mem_stride1
+     - any
+   * - 28-31
+     - mem_stride2
+     - any
+   * - 32-35
+     - spad_stride1
+     - below the scratchpad size
+   * - 36-39
+     - spad_stride2
+     - below the scratchpad size
+   * - 40-63
+     - reserved
+     - 0
+
+The memory extent ``mem_addr + (count2-1) mem_stride2 + (count1-1)
+mem_stride1 + row_bytes`` must not exceed 2^48 (FIELD otherwise). The
+scratchpad extent ``spad_addr + (count2-1) spad_stride2 + (count1-1)
+spad_stride1 + row_bytes`` must not exceed the scratchpad size (RANGE
+otherwise). Strides are unsigned.
+
+Matmul
+~~~~~~
+
+A matmul computes C = A x B for ``batch`` independent products, where A is
+M x K, B is K x N and C is M x N.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 1
+     - flags
+     - [0] a_mem, [1] b_mem, [2] c_mem (operand in memory instead of the scratchpad), [3] a_trans, [4] b_trans, [5] a_scaled, [6] b_scaled, [7] reserved
+   * - 4
+     - formats
+     - [3:0] a_fmt, [7:4] b_fmt (input format table)
+   * - 5
+     - output
+     - [3:0] out_fmt (output format table), [4] ovf_nan, [5] chan_scale, [6] bias, [7] reserved
+   * - 6
+     - function
+     - [3:0] special function applied before conversion (0 none), [7:4] reserved
+   * - 7
+     - reserved
+     -
+   * - 8-9, 10-11, 12-13, 14-15
+     - m_minus1, n_minus1, k_minus1, batch_minus1
+     - M, N, K and batch count minus one
+   * - 16-21, 22-27, 28-33
+     - a_addr, b_addr, c_addr
+     - 48-bit byte addresses (scratchpad addresses use the low bits, the rest 0)
+   * - 34-36, 37-39, 40-42
+     - a_stride, b_stride, c_stride
+     - row strides in bytes
+   * - 43-45, 46-48, 49-51
+     - a_batch_stride, b_batch_stride, c_batch_stride
+     - batch strides in units of 64 bytes
+   * - 52-54, 55-57
+     - a_scale_addr, b_scale_addr
+     - scratchpad addresses of the E8M0 block scales
+   * - 58-60
+     - vec_addr
+     - scratchpad address of the per-channel scale and bias vectors
+   * - 61-63
+     - staging
+     - [13:0] staging region base in units of 64 bytes, [23:14] its size in KiB
+
+Operand layout. A is row-major: element (m, k) is at
+``a_addr + m a_stride + k`` for 8-bit formats. With a_trans, A is stored
+as K x M, and element (m, k) is at ``a_addr + k a_stride + m``. B is
+row-major K x N: element (k, n) is at ``b_addr + k b_stride + n``, and with
+b_trans it is stored as N x K. E2M1 elements are packed two per byte, the
+even index in bits [3:0], along the stored row. C is row-major M x N with
+elements of 4 bytes (INT32, FP32), 2 bytes (BF16) or 1 byte (FP8, INT8).
+Batch b adds ``b x 64 x batch_stride`` to each base address. The block
+scale of A for row m and K block j is the byte at ``a_scale_addr + m
+ceil(K/32) + j``, and the scale of B for column n and K block j is at
+``b_scale_addr + n ceil(K/32) + j``. The per-channel scale vector is N
+FP32 values at vec_addr, and the bias vector follows it at the next line
+boundary (at vec_addr itself when chan_scale is 0).
+
+Legality. INT8 and UINT8 may be mixed, E4M3 and E5M2 may be mixed, and
+E2M1 pairs only with E2M1. out_fmt INT32 requires integer inputs and no
+channel scale, bias or function. a_scaled and b_scaled require an FP format.
+For every operand in the scratchpad, the base address and the row stride
+must be multiples of the scratchpad line (64 bytes large, 32 bytes small),
+and the row stride must hold a whole stored row (FIELD otherwise). The
+extent of every scratchpad operand, scale and vector must lie inside the
+scratchpad (RANGE otherwise). The staging region is used for operands in
+memory and must lie inside the scratchpad and not overlap a scratchpad
+operand.
+
+The design as built executes matmuls with A, B and C in the scratchpad,
+batch 1, no transposes, no block scales, INT8 or UINT8 inputs, INT32
+output, no channel scale, bias or function. It fails every other matmul
+with cause FIELD (doc/known_issues.rst).
+
+Post-process
+~~~~~~~~~~~~
+
+A post-process command reads a matrix of FP32, INT32 or BF16 values from
+the scratchpad, applies the post-processor's row operations and writes the
+result to the scratchpad.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 1
+     - flags
+     - [0] row_max, [1] row_sum, [2] sub_exp, [3] normalize, [4] chan_scale, [5] bias, [7:6] reserved
+   * - 4
+     - formats
+     - [3:0] in_fmt (0 INT32, 1 UINT32, 2 FP32, 3 BF16), [7:4] out_fmt
+   * - 5
+     - function
+     - [3:0] special function, [4] ovf_nan, [7:5] reserved
+   * - 6-7
+     - reserved
+     -
+   * - 8-9, 10-11
+     - rows_minus1, cols_minus1
+     - rows and columns minus one
+   * - 12-15, 16-19
+     - src_addr, dst_addr
+     - scratchpad addresses, line aligned
+   * - 20-23, 24-27
+     - src_stride, dst_stride
+     - row strides in bytes, line multiples
+   * - 28-31
+     - row_value_addr
+     - one FP32 value per row, used by sub_exp and normalize
+   * - 32-35
+     - red_addr
+     - one FP32 result per row for row_max or row_sum
+   * - 36-39
+     - vec_addr
+     - per-channel scale and bias vectors as for matmul
+   * - 40-63
+     - reserved
+     -
+
+Each value x is converted to FP32, multiplied by the channel scale, added
+to the bias, replaced by exp(x - v) with sub_exp (v the row value) or by
+the special function, multiplied by 1/v with normalize, and converted to
+out_fmt. row_max and row_sum reduce the values after these steps, in the
+order given under numerics. The design as built fails post-process
+commands with cause FIELD (doc/known_issues.rst).
+
+Semaphore wait and signal
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 1
+     - flags
+     - [0] mem_write (signal only), other bits 0; must be 0 for wait
+   * - 4
+     - sem
+     - [3:0] semaphore index, [7:4] reserved
+   * - 5-7
+     - reserved
+     -
+   * - 8-11
+     - value
+     - compare value (wait) or added or written value (signal)
+   * - 12-15
+     - reserved
+     -
+   * - 16-23
+     - mem_addr
+     - signal with mem_write only: 4-byte aligned address below 2^48, else 0
+   * - 24-63
+     - reserved
+     -
+
+A wait holds back the dispatch of every later command until SEM[sem] is at
+least value (unsigned), then retires. A signal waits until every earlier
+command has retired. It then either adds value to SEM[sem] (wrapping) and
+retires, or writes the 32-bit value to mem_addr and retires when the write
+response is OKAY. A failed signal write fails the signal command with a
+write cause.
+
+Fence and interrupt
+~~~~~~~~~~~~~~~~~~~
+
+A fence (opcode 7, bytes 1 and 4 to 63 reserved) retires when every earlier
+command has retired. It also orders memory: every memory access of a
+command before the fence completes before any memory access of a command
+after it. An interrupt command (opcode 8, byte 4 bits [2:0] vector, the
+rest reserved) waits likewise, sets INT_STATUS bit ``vector`` and retires.
+
+Completion records
+------------------
+
+Every command that retires writes one 8-byte record at CQ_BASE + 8 slot, as
+one single-beat AXI write with ID 0x8 whose WSTRB covers exactly those
+8 bytes. Records are written in ring order. RING_HEAD advances past a
+command and RETIRED increments when its record write returns OKAY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0-1
+     - slot
+     - ring slot of the command
+   * - 2-3
+     - tag
+     - the command's tag for DONE and FAILED, 0 for CANCELLED and ABORTED
+   * - 4
+     - status
+     - 0 DONE, 1 FAILED, 2 CANCELLED, 3 ABORTED
+   * - 5
+     - cause
+     - error cause for FAILED, else 0
+   * - 6-7
+     - reserved
+     - 0
+
+Ordering
+--------
+
+Commands retire in ring order. Load, store and matmul commands are
+dispatched in ring order, and the engine keeps every scratchpad range of a
+command ordered against the scratchpad ranges of older commands: a command
+never reads scratchpad bytes before an older command's write to them has
+completed, and never writes bytes that an older command still has to read.
+Two commands whose scratchpad ranges overlap therefore behave as if run
+one after the other in ring order. The design as built runs one load,
+store or matmul at a time, which satisfies this rule.
+
+Memory accesses of different commands are not ordered against each other
+except by an intervening fence, semaphore signal or interrupt command. A
+load that reads memory written by an earlier store or matmul must come
+after a fence to see that data. A store and a matmul retire only after
+their last write response, so the data of a retired command is in memory.
+
+A RING_TAIL write while commands run only adds commands. A software write
+to SEMi in the same cycle as a semaphore signal's add gives SEMi = written
+value + added value. A wait compares against the value after both. Two
+commands never write the same semaphore in one cycle.
+
+Register reads and writes complete in the order the AXI4-Lite slave
+accepts them. An ABORT write is acted upon in the cycle after its write
+response.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Name
+     - Raised by
+   * - 1
+     - OPCODE
+     - opcode outside 1 to 8
+   * - 2
+     - FIELD
+     - any other illegal or unsupported field
+   * - 3
+     - RANGE
+     - scratchpad range outside the scratchpad
+   * - 4, 5
+     - READ_SLVERR, READ_DECERR
+     - read response error on a load or operand read
+   * - 6, 7
+     - WRITE_SLVERR, WRITE_DECERR
+     - write response error on a store, result write or semaphore signal write
+   * - 8, 9
+     - FETCH_SLVERR, FETCH_DECERR
+     - read response error on the fetch of the command's slot
+   * - 10, 11
+     - RECORD_SLVERR, RECORD_DECERR
+     - write response error on a completion record
+
+A failing command gets a FAILED record with its cause. Every command older
+than it still completes and retires normally, because the engines keep
+serving older commands. Nothing younger is dispatched. Once every older
+command has retired, the engine stops the array, the sequencer and the
+DMA, accepts every outstanding read beat and write response until none is
+left, and then retires every younger command up to the RING_TAIL value at
+the time of the error as CANCELLED. It then halts: STATUS.HALTED is set,
+ERR_CAUSE, ERR_INDEX (the failing slot) and ERR_ADDR hold the error, and
+INT_STATUS bit 8 is set. RING_TAIL writes during the halt are kept. Writing
+CTRL.CLEAR_ERROR clears HALTED and the ERR registers and resumes fetching
+at RING_HEAD.
+
+A completion record write that fails latches cause RECORD_SLVERR or
+RECORD_DECERR with ERR_INDEX the slot of that record, and the engine halts
+after the drain without writing any further record. Every command has at
+most one record, and every command without one is at or after ERR_INDEX.
+
+Scratchpad bytes and memory bytes written by a FAILED, CANCELLED or ABORTED
+command are undefined. Everything else is exact.
+
+Abort
+-----
+
+Writing CTRL.ABORT stops every engine at once: no new burst is issued, no
+new row enters the array, and queued work is dropped. Outstanding read
+beats and write responses are accepted until none is left, and the
+accumulator is released. Every command not yet retired, up to the
+RING_TAIL value at the abort, is then retired as ABORTED, INT_STATUS bit 9
+is set and STATUS.ABORTING clears. The engine is idle and ready for new
+commands at RING_HEAD. An abort while idle completes at once.
+
+Numerics
+--------
+
+Input formats
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Format
+     - Decoded value
+   * - 0
+     - INT8
+     - two's complement
+   * - 1
+     - UINT8
+     - unsigned
+   * - 2
+     - E4M3
+     - sign, 4-bit exponent with bias 7, 3-bit mantissa; subnormals; no infinity; S.1111.111 is NaN
+   * - 3
+     - E5M2
+     - sign, 5-bit exponent with bias 15, 2-bit mantissa; subnormals; S.11111.00 is infinity, S.11111.xx with xx not 0 is NaN
+   * - 4
+     - E2M1
+     - sign, 2-bit exponent with bias 1, 1-bit mantissa; subnormals; values 0, 0.5, 1, 1.5, 2, 3, 4, 6
+
+Block sums
+~~~~~~~~~~
+
+K is divided into blocks of 32 elements starting at k = 0. The products of
+one block are summed exactly. For the FP formats the exact block sum S is
+multiplied by 2^(Xa + Xb - 254), where Xa is the E8M0 scale of A for that
+row and block and Xb that of B for that column and block (127 when the
+operand has no scales), and rounded once to IEEE binary32 with
+round-to-nearest-even, with subnormal results and overflow to infinity.
+The block sum is the canonical NaN 0x7FC00000 if a scale is 0xFF, if an
+element is NaN, if an infinity is multiplied by zero, or if products of
+opposite infinities occur in the block. Otherwise a block with a positive
+infinite product is +Inf and one with a negative infinite product is -Inf.
+
+Elements past K (in a last partial block) contribute nothing. Blocks that
+start at or past K do not exist. The engine never uses their stored scales,
+so whatever bytes follow a row's last scale have no effect.
+
+FP32 accumulation
+~~~~~~~~~~~~~~~~~
+
+Every FP output element starts at +0 and adds its block sums one at a
+time in ascending K, each addition an IEEE binary32 addition with
+round-to-nearest-even, subnormals kept. Any NaN operand, and the sum of
+opposite infinities, give 0x7FC00000. The order does not depend on the
+build or on tiling, so both builds give the same bits.
+
+Integer accumulation
+~~~~~~~~~~~~~~~~~~~~
+
+INT8 products are summed exactly into a 32-bit accumulator. When both
+inputs are signed, or the two differ in signedness, the sum is a signed
+32-bit value, exact for K up to 65,536. When both are unsigned the sum is
+an unsigned 32-bit value, exact for K up to 65,536 (255 x 255 x 65,536 is
+below 2^32). Beyond that the sum wraps modulo 2^32. The signedness of the
+sum travels with it to output conversion, which converts an unsigned sum
+as unsigned.
+
+Output conversion
+~~~~~~~~~~~~~~~~~
+
+INT32 output writes the 32-bit sum as it is. For any other output, an
+integer sum is first converted to FP32 (round-to-nearest-even, as signed or
+unsigned). With chan_scale the value is multiplied by the FP32 scale of its
+column, and with bias the column's FP32 bias is added, each a rounded FP32
+operation. The result is converted with round-to-nearest-even to FP32, BF16,
+E4M3, E5M2 or INT8. In saturate mode (ovf_nan = 0) an overflow gives the
+largest finite value of the format with the sign of the value, and NaN
+gives 0 for INT8. In NaN mode (ovf_nan = 1) an overflow gives NaN for E4M3
+and INT8 (0x80 for INT8) and infinity for E5M2 and BF16, and FP32 keeps
+IEEE overflow to infinity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Output format
+     - Bytes
+   * - 0
+     - INT32 (raw sum)
+     - 4
+   * - 1
+     - FP32
+     - 4
+   * - 2
+     - BF16
+     - 2
+   * - 3
+     - E4M3
+     - 1
+   * - 4
+     - E5M2
+     - 1
+   * - 5
+     - INT8
+     - 1
+
+Design constants
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - L_acc
+     - 24 cycles
+     - minimum spacing of two updates of one accumulator row, padded by the feeder
+   * - Scratchpad read latency
+     - 4 cycles
+     - from the accepting cycle of a read to its data, every requester
+   * - Scratchpad wait bound
+     - 8 cycles
+     - a non-feeder requester that has waited this long wins its bank next
+   * - M tile
+     - up to 512 rows
+     - one accumulator half
+   * - N tile
+     - C columns (8 for FP8 on the small build)
+     -
+   * - K per pass
+     - R (INT8, large FP8), 2R (FP4, small FP8)
+     -
+
+Tile rule. N tiles of C columns are taken in order of n, and within each N
+tile, M tiles of min(512, M - m0) rows in order of m. Each M tile
+accumulates its K passes in ascending order into one accumulator half,
+alternating between the halves, and is drained through the post-processor
+into C. The tile sizes do not change results, only timing.

@@ -1,0 +1,2 @@
+rtl/common/jm_fifo.sv
+rtl/common/jm_reset_sync.sv
