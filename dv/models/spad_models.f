@@ -1,0 +1,1 @@
+dv/models/fakeram7_256x256.sv

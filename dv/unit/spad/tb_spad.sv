@@ -1,0 +1,393 @@
+module tb_spad
+  import jm_pkg::*;
+#(
+    parameter jm_build_e BUILD = JM_BUILD_LARGE
+) (
+    input logic clk,
+    input logic rst_n
+);
+
+  typedef jm_cfg#(BUILD) cfg;
+  typedef cfg::spad_req_t spad_req_t;
+  typedef cfg::spad_rsp_t spad_rsp_t;
+
+  localparam int unsigned PORTS = SPAD_REQUESTERS;
+  localparam int unsigned BANKS = jm_spad_banks(BUILD);
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned LINE_BYTES = jm_spad_line_bytes(BUILD);
+  localparam int unsigned LINE_BITS = LINE_BYTES * 8;
+  localparam int unsigned SPAD_BYTES = jm_spad_bytes(BUILD);
+  localparam int unsigned LINES = SPAD_BYTES / LINE_BYTES;
+  localparam int unsigned LINE_ADDR_W = $clog2(LINES);
+  localparam int unsigned INDEX_W = LINE_ADDR_W - BANK_W;
+  localparam int unsigned WAIT_LIMIT = 15;
+  localparam int unsigned FEED_ACT_WAIT_LIMIT = 8;
+  localparam int unsigned PHASE_CYCLES = 2500;
+  localparam int unsigned PHASES = 48;
+  localparam int unsigned RUN_CYCLES = PHASES * PHASE_CYCLES;
+  localparam int unsigned DRAIN_CYCLES = 64;
+  localparam int unsigned WATCHDOG_CYCLES = RUN_CYCLES + 4 * DRAIN_CYCLES;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam logic [PORTS-1:0] WRITE_PORTS = (PORTS'(1) << SPAD_DMA_WR) | (PORTS'(1) << SPAD_PP_WR);
+
+  typedef enum int unsigned {
+    MODE_HOT,
+    MODE_SINGLE,
+    MODE_SPREAD,
+    MODE_RANDOM
+  } mode_e;
+
+  typedef struct {
+    int unsigned due;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_BITS-1:0] data;
+    logic [LINE_BYTES-1:0] known;
+  } expect_t;
+
+  // dut
+  logic [PORTS-1:0] req_valid;
+  logic [PORTS-1:0] req_ready;
+  spad_req_t [PORTS-1:0] req;
+  logic [PORTS-1:0] rsp_valid;
+  spad_rsp_t [PORTS-1:0] rsp;
+
+  jm_spad #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .unit_spad_req_valid(req_valid),
+      .spad_unit_req_ready(req_ready),
+      .unit_spad_req      (req),
+      .spad_unit_rsp_valid(rsp_valid),
+      .spad_unit_rsp      (rsp)
+  );
+
+  // reference image, one byte per entry
+  logic [7:0] ref_byte[SPAD_BYTES];
+  logic ref_known[SPAD_BYTES];
+  int unsigned written_cycle[LINES];
+  logic line_written[LINES];
+
+  expect_t expect_q[PORTS][$];
+  int unsigned cycle;
+  int unsigned errors;
+  mode_e mode;
+  int unsigned hot_bank[3];
+  int unsigned hot_count;
+  int unsigned spread_base;
+  int unsigned duty[PORTS];
+  int unsigned partial_percent;
+  logic [PORTS-1:0] spread_request;
+  int unsigned wait_count[PORTS];
+  int unsigned max_wait[PORTS];
+  longint unsigned read_count[PORTS];
+  longint unsigned write_count[PORTS];
+  longint unsigned partial_count[PORTS];
+  longint unsigned checked_bytes[PORTS];
+  longint unsigned urgent_accepts;
+  longint unsigned close_reads[1:3];
+  longint unsigned parallel_cycles;
+  int unsigned partial_cycle;
+  longint unsigned all_seven_cycles;
+
+  function automatic int unsigned wait_limit(input int unsigned port);
+    return (port == int'(SPAD_FEED_ACT)) ? FEED_ACT_WAIT_LIMIT : WAIT_LIMIT;
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bank_of(input logic [LINE_ADDR_W-1:0] line);
+    logic [BANK_W-1:0] bank;
+    bank = '0;
+    for (int bit_index = 0; bit_index < LINE_ADDR_W; bit_index++) begin
+      bank[bit_index%BANK_W] ^= line[bit_index];
+    end
+    return bank;
+  endfunction
+
+  function automatic logic [LINE_ADDR_W-1:0] line_in_bank(input logic [BANK_W-1:0] bank,
+                                                          input logic [INDEX_W-1:0] index);
+    logic [LINE_ADDR_W-1:0] line;
+    line = {index, BANK_W'(0)};
+    line[BANK_W-1:0] = bank ^ bank_of(line);
+    return line;
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] pick_index();
+    if ($urandom_range(99) < 80) begin
+      return INDEX_W'($urandom_range(15));
+    end
+    return INDEX_W'($urandom);
+  endfunction
+
+  function automatic logic [LINE_ADDR_W-1:0] pick_line(input int unsigned port);
+    int unsigned choice;
+    case (mode)
+      MODE_HOT: begin
+        choice = ($urandom_range(99) < 85) ? hot_bank[$urandom_range(hot_count-1)] :
+            $urandom_range(BANKS - 1);
+      end
+      MODE_SINGLE: choice = hot_bank[0];
+      MODE_SPREAD: choice = spread_base + port;
+      default: choice = $urandom;
+    endcase
+    return line_in_bank(BANK_W'(choice % BANKS), pick_index());
+  endfunction
+
+  function automatic spad_req_t new_request(input int unsigned port);
+    spad_req_t request;
+    request.write = WRITE_PORTS[port];
+    request.line  = pick_line(port);
+    for (int chunk = 0; chunk < LINE_BITS / 32; chunk++) begin
+      request.data[chunk*32+:32] = $urandom;
+    end
+    request.mask = '1;
+    if (request.write && (mode != MODE_SPREAD) && ($urandom_range(99) < partial_percent)) begin
+      for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+        request.mask[byte_index] = $urandom_range(1) == 1;
+      end
+      if ($urandom_range(19) == 0) begin
+        request.mask = '0;
+      end
+    end
+    return request;
+  endfunction
+
+  task automatic new_phase(input int unsigned phase);
+    int unsigned pattern;
+    mode = mode_e'(phase % 4);
+    hot_count = $urandom_range(1, 3);
+    for (int slot = 0; slot < 3; slot++) begin
+      hot_bank[slot] = $urandom_range(BANKS - 1);
+    end
+    spread_base = $urandom_range(BANKS - 1);
+    partial_percent = $urandom_range(20, 80);
+    for (int port = 0; port < PORTS; port++) begin
+      pattern = $urandom_range(4);
+      case (pattern)
+        0: duty[port] = 100;
+        1: duty[port] = 90;
+        2: duty[port] = 50;
+        3: duty[port] = 20;
+        default: duty[port] = $urandom_range(100);
+      endcase
+      if (mode == MODE_SINGLE || mode == MODE_SPREAD) begin
+        duty[port] = 100;
+      end
+    end
+    $display("phase %0d mode %s hot %0d/%0d/%0d x%0d", phase, mode.name(), hot_bank[0],
+             hot_bank[1], hot_bank[2], hot_count);
+  endtask
+
+  task automatic report(input string text);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $display("ERROR cycle %0d: %s", cycle, text);
+    end
+  endtask
+
+  // responses, due after exactly SPAD_RD_LAT cycles
+  task automatic check_responses();
+    for (int port = 0; port < PORTS; port++) begin
+      if (WRITE_PORTS[port]) begin
+        if (rsp_valid[port]) begin
+          report($sformatf("response on write port %0d", port));
+        end
+      end else if (rsp_valid[port]) begin
+        if (expect_q[port].size() == 0) begin
+          report($sformatf("port %0d response without a read", port));
+        end else begin
+          expect_t expected;
+          expected = expect_q[port].pop_front();
+          if (expected.due != cycle) begin
+            report($sformatf("port %0d response due at %0d", port, expected.due));
+          end
+          for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+            if (expected.known[byte_index]) begin
+              checked_bytes[port]++;
+              if (rsp[port].data[byte_index*8+:8] != expected.data[byte_index*8+:8]) begin
+                report($sformatf(
+                       "port %0d line %0h byte %0d read %02h expected %02h",
+                       port,
+                       expected.line,
+                       byte_index,
+                       rsp[port].data[byte_index*8+:8],
+                       expected.data[byte_index*8+:8]
+                       ));
+              end
+            end
+          end
+        end
+      end else if (expect_q[port].size() != 0 && expect_q[port][0].due <= cycle) begin
+        report($sformatf("port %0d response missing", port));
+        void'(expect_q[port].pop_front());
+      end
+    end
+  endtask
+
+  // reads see the image before this cycle's writes
+  task automatic take_accepts();
+    for (int port = 0; port < PORTS; port++) begin
+      if (req_valid[port] && req_ready[port] && !req[port].write) begin
+        expect_t expected;
+        int unsigned base;
+        base = int'(req[port].line) * LINE_BYTES;
+        expected.due = cycle + SPAD_RD_LAT;
+        expected.line = req[port].line;
+        for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+          expected.data[byte_index*8+:8] = ref_byte[base+byte_index];
+          expected.known[byte_index] = ref_known[base+byte_index];
+        end
+        expect_q[port].push_back(expected);
+        read_count[port]++;
+        if (line_written[req[port].line] && cycle - written_cycle[req[port].line] <= 3) begin
+          close_reads[cycle-written_cycle[req[port].line]]++;
+        end
+      end
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      if (req_valid[port] && req_ready[port] && req[port].write) begin
+        int unsigned base;
+        base = int'(req[port].line) * LINE_BYTES;
+        for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+          if (req[port].mask[byte_index]) begin
+            ref_byte[base+byte_index]  = req[port].data[byte_index*8+:8];
+            ref_known[base+byte_index] = 1'b1;
+          end
+        end
+        write_count[port]++;
+        written_cycle[req[port].line] = cycle;
+        line_written[req[port].line]  = 1'b1;
+        if (!(&req[port].mask)) begin
+          partial_count[port]++;
+          partial_cycle = cycle;
+        end
+      end
+    end
+  endtask
+
+  // waits and parallel acceptance, skipping the merge cycle of a partial write
+  task automatic check_waits();
+    logic all_spread;
+    all_spread = (partial_cycle + 1 != cycle);
+    for (int port = 0; port < PORTS; port++) begin
+      if (req_valid[port] && !spread_request[port]) begin
+        all_spread = 1'b0;
+      end
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      if (req_valid[port] && !req_ready[port]) begin
+        wait_count[port]++;
+        if (wait_count[port] > wait_limit(port)) begin
+          report($sformatf("port %0d waiting for %0d cycles", port, wait_count[port]));
+        end
+        if (all_spread && mode == MODE_SPREAD) begin
+          report($sformatf("port %0d refused with every port on its own bank", port));
+        end
+      end else if (req_valid[port]) begin
+        if (u_dut.port_urgent_s0[port]) begin
+          urgent_accepts++;
+        end
+        if (wait_count[port] > max_wait[port]) begin
+          max_wait[port] = wait_count[port];
+        end
+        wait_count[port] = 0;
+      end
+    end
+    if (all_spread && mode == MODE_SPREAD && (req_valid & req_ready) == req_valid && req_valid != '0)
+    begin
+      parallel_cycles++;
+      if (&req_valid) begin
+        all_seven_cycles++;
+      end
+    end
+  endtask
+
+  task automatic summary();
+    $display("port  reads     writes    partial   bytes checked  worst wait");
+    for (int port = 0; port < PORTS; port++) begin
+      $display("%0d     %-9d %-9d %-9d %-14d %0d", port, read_count[port], write_count[port],
+               partial_count[port], checked_bytes[port], max_wait[port]);
+      if (expect_q[port].size() != 0) begin
+        report($sformatf("port %0d has %0d responses outstanding", port, expect_q[port].size()));
+      end
+    end
+    $display("cycles with every request accepted on separate banks: %0d (all seven: %0d)",
+             parallel_cycles, all_seven_cycles);
+    $display("requests accepted after aging to urgent: %0d", urgent_accepts);
+    $display("reads of a line written 1, 2 and 3 cycles before: %0d %0d %0d", close_reads[1],
+             close_reads[2], close_reads[3]);
+    $display("worst wait limit %0d cycles, %0d for activations", WAIT_LIMIT, FEED_ACT_WAIT_LIMIT);
+  endtask
+
+  initial begin
+    for (int address = 0; address < SPAD_BYTES; address++) begin
+      ref_known[address] = 1'b0;
+    end
+    for (int line = 0; line < LINES; line++) begin
+      line_written[line] = 1'b0;
+    end
+    for (int distance = 1; distance <= 3; distance++) begin
+      close_reads[distance] = 0;
+    end
+    errors = 0;
+    partial_cycle = 0;
+    urgent_accepts = 0;
+    parallel_cycles = 0;
+    all_seven_cycles = 0;
+    for (int port = 0; port < PORTS; port++) begin
+      wait_count[port] = 0;
+      max_wait[port] = 0;
+      read_count[port] = 0;
+      write_count[port] = 0;
+      partial_count[port] = 0;
+      checked_bytes[port] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      req_valid <= '0;
+      spread_request <= '0;
+      new_phase(0);
+    end else begin
+      check_responses();
+      take_accepts();
+      check_waits();
+
+      if (cycle % PHASE_CYCLES == PHASE_CYCLES - 1 && cycle + 1 < RUN_CYCLES) begin
+        new_phase(int'((cycle + 1) / PHASE_CYCLES));
+      end
+
+      // next requests, a held request stays until accepted
+      for (int port = 0; port < PORTS; port++) begin
+        if (!req_valid[port] || req_ready[port]) begin
+          if (cycle + 1 < RUN_CYCLES && $urandom_range(99) < duty[port]) begin
+            req_valid[port] <= 1'b1;
+            req[port] <= new_request(port);
+            spread_request[port] <= (mode == MODE_SPREAD);
+          end else begin
+            req_valid[port] <= 1'b0;
+            req[port] <= new_request(port);
+            spread_request[port] <= 1'b0;
+          end
+        end
+      end
+
+      if (cycle == RUN_CYCLES + DRAIN_CYCLES) begin
+        summary();
+        if (errors != 0) begin
+          $display("FAIL: %0d errors", errors);
+          $fatal(1, "spad unit test failed");
+        end
+        $display("PASS");
+        $finish;
+      end
+      if (cycle > WATCHDOG_CYCLES) begin
+        $fatal(1, "watchdog expired at cycle %0d", cycle);
+      end
+      cycle <= cycle + 1;
+    end
+  end
+
+endmodule
