@@ -1,0 +1,37 @@
+# sequencer and feeder unit test, both builds
+
+UNIT_TESTS += test-feed
+
+FEED_SEEDS := 1 2 3
+FEED_SRC := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/seq/seq.f -f rtl/feed/feed.f \
+	-f $(SVA_F) dv/unit/feed/tb_feed.sv
+
+.PHONY: test-feed lint-feed test-feed-large test-feed-small
+
+test-feed: lint-feed test-feed-large test-feed-small
+
+lint-feed:
+	@for build in $(build_value_large) $(build_value_small); do \
+	  for top in jm_seq jm_feed; do \
+	    echo "lint-feed $$top build $$build"; \
+	    $(VERILATOR) --quiet --lint-only $(VERILATOR_WARN) dv/unit/feed/lint.vlt rtl/jm_pkg.sv \
+	      rtl/common/jm_fifo.sv -f rtl/seq/seq.f -f rtl/feed/feed.f --top-module $$top \
+	      -GBUILD=$$build || exit 1; \
+	  done; \
+	done
+
+test-feed-large test-feed-small: test-feed-%:
+	@mkdir -p $(BUILD_DIR)/unit-feed-$*
+	@echo "test-feed $*: build"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --top-module tb_feed \
+	  -GBUILD=$(build_value_$*) --Mdir $(BUILD_DIR)/unit-feed-$* -o Vtb_feed $(FEED_SRC) \
+	  > $(BUILD_DIR)/unit-feed-$*/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD_DIR)/unit-feed-$*/build.log; exit 1; }
+	@status=0; \
+	for seed in $(FEED_SEEDS); do \
+	  echo "test-feed $*: seed $$seed"; \
+	  $(BUILD_DIR)/unit-feed-$*/Vtb_feed +seed=$$seed > $(BUILD_DIR)/unit-feed-$*/seed$$seed.log 2>&1 \
+	    || status=1; \
+	  grep -E "^(ERROR|PASS|FAIL|rows|request|first|%Error|\[)" $(BUILD_DIR)/unit-feed-$*/seed$$seed.log | head -n 30; \
+	done; \
+	exit $$status

@@ -1,0 +1,1 @@
+rtl/seq/jm_seq.sv
