@@ -1,0 +1,1 @@
+dv/models/fakeregfile_128x64.sv

@@ -1,0 +1,50 @@
+module jm_acc_slice_chk
+  import jm_pkg::*;
+#(
+    parameter jm_build_e   BUILD = JM_BUILD_LARGE,
+    parameter int unsigned CHAIN = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input jm_cfg#(BUILD)::acc_upd_t colred_slice_even_upd,
+    input jm_cfg#(BUILD)::acc_upd_t colred_slice_odd_upd,
+    input logic drain_slice_rd_en,
+    input logic drain_slice_rd_half,
+    input logic s0_valid,
+    input logic s0_half,
+    input logic wr_valid,
+    input logic [1:0][CHAIN-1:0] adder_out_valid
+);
+
+  // both columns of a pair carry the same array row one cycle apart
+  assert property (@(posedge clk) disable iff (!rst_n) colred_slice_odd_upd.valid == $past(
+      colred_slice_even_upd.valid
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      colred_slice_odd_upd.valid |-> colred_slice_odd_upd.tag == $past(
+      colred_slice_even_upd.tag
+  ) && colred_slice_odd_upd.kind == $past(
+      colred_slice_even_upd.kind
+  ));
+
+  // the chain is deep enough for every block
+  assert property (@(posedge clk) disable iff (!rst_n)
+      colred_slice_odd_upd.valid && colred_slice_odd_upd.kind == ACC_FP32
+          |-> colred_slice_odd_upd.blocks.count <= 3'(CHAIN));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      colred_slice_even_upd.valid && colred_slice_even_upd.kind == ACC_FP32
+          |-> colred_slice_even_upd.blocks.count <= 3'(CHAIN));
+
+  // a drain never shares the read port of its half with an update
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_slice_rd_en && s0_valid |-> drain_slice_rd_half != s0_half)
+  else $error("drain read and update read of half %0d in one cycle", s0_half);
+
+  // every adder of the chain runs in step with the control
+  for (genvar col = 0; col < 2; col++) begin : g_col
+    assert property (@(posedge clk) disable iff (!rst_n) adder_out_valid[col][CHAIN-1] == wr_valid);
+  end
+
+endmodule

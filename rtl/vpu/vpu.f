@@ -1,0 +1,1 @@
+rtl/vpu/jm_vpu.sv
