@@ -1,0 +1,3 @@
+dv/sva/jm_dma_chk.sv
+dv/sva/jm_dma_agen_chk.sv
+dv/sva/jm_dma_bind.sv

@@ -1,0 +1,169 @@
+module jm_dma_chk
+  import jm_pkg::*;
+#(
+    parameter jm_build_e BUILD = JM_BUILD_LARGE
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_eng_abort,
+    input logic dma_cmd_idle,
+    input logic dma_cmd_done_valid,
+    input logic dma_seq_done_valid,
+
+    input logic         dma_axi_ar_valid,
+    input logic         dma_axi_ar_ready,
+    input jm_axi_addr_t dma_axi_ar,
+    input logic         axi_dma_r_valid,
+    input logic         axi_dma_r_ready,
+    input logic         axi_dma_r_last,
+
+    input logic                                                                   dma_axi_aw_valid,
+    input logic                                                                   dma_axi_aw_ready,
+    input jm_axi_addr_t                                                           dma_axi_aw,
+    input logic                                                                   dma_axi_w_valid,
+    input logic                                                                   dma_axi_w_ready,
+    input logic                                                                   dma_axi_w_last,
+    input logic         [jm_cfg#(BUILD)::AXI_DATA_W+jm_cfg#(BUILD)::AXI_STRB_W:0] dma_axi_w,
+    input logic                                                                   axi_dma_b_valid,
+    input logic                                                                   axi_dma_b_ready,
+
+    input logic                                         dma_spad_wr_valid,
+    input logic                                         spad_dma_wr_ready,
+    input logic [$bits(jm_cfg#(BUILD)::spad_req_t)-1:0] dma_spad_wr,
+    input logic                                         dma_spad_rd_valid,
+    input logic                                         spad_dma_rd_ready,
+    input logic [$bits(jm_cfg#(BUILD)::spad_req_t)-1:0] dma_spad_rd
+);
+
+  localparam int unsigned BUS_SIZE = $clog2(jm_axi_data_bits(BUILD) / 8);
+  localparam int unsigned READ_CNT_W = $clog2(AXI_MAX_READS + 2);
+  localparam int unsigned WRITE_CNT_W = $clog2(AXI_MAX_WRITES + 2);
+  localparam int unsigned LEN_SLOTS = 64;
+
+  logic ar_take;
+  logic r_last_take;
+  logic aw_take;
+  logic w_take;
+  logic b_take;
+  logic [READ_CNT_W-1:0] reads_q;
+  logic [WRITE_CNT_W-1:0] writes_q;
+  logic [AXI_LEN_W-1:0] aw_len_q[LEN_SLOTS];
+  logic [5:0] len_wr_q;
+  logic [5:0] len_rd_q;
+  logic [6:0] len_count_q;
+  logic [AXI_LEN_W:0] w_beat_q;
+  logic [AXI_LEN_W-1:0] w_expected_len;
+
+  assign ar_take = dma_axi_ar_valid && dma_axi_ar_ready;
+  assign r_last_take = axi_dma_r_valid && axi_dma_r_ready && axi_dma_r_last;
+  assign aw_take = dma_axi_aw_valid && dma_axi_aw_ready;
+  assign w_take = dma_axi_w_valid && dma_axi_w_ready;
+  assign b_take = axi_dma_b_valid && axi_dma_b_ready;
+
+  // outstanding transfers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q  <= '0;
+      writes_q <= '0;
+    end else begin
+      reads_q  <= reads_q + READ_CNT_W'(ar_take) - READ_CNT_W'(r_last_take);
+      writes_q <= writes_q + WRITE_CNT_W'(aw_take) - WRITE_CNT_W'(b_take);
+    end
+  end
+
+  // AW lengths awaiting their data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_wr_q <= '0;
+      len_rd_q <= '0;
+      len_count_q <= '0;
+      w_beat_q <= '0;
+    end else begin
+      if (aw_take) begin
+        aw_len_q[len_wr_q] <= dma_axi_aw.len;
+        len_wr_q <= len_wr_q + 1'b1;
+      end
+      if (w_take && dma_axi_w_last) begin
+        len_rd_q <= len_rd_q + 1'b1;
+        w_beat_q <= '0;
+      end else if (w_take) begin
+        w_beat_q <= w_beat_q + 1'b1;
+      end
+      len_count_q <= len_count_q + 7'(aw_take) - 7'(w_take && dma_axi_w_last);
+    end
+  end
+
+  assign w_expected_len = aw_len_q[len_rd_q];
+
+  // burst shape
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_axi_ar_valid |-> (dma_axi_ar.size == 3'(BUS_SIZE)) &&
+      ((32'(dma_axi_ar.len) + 1) << BUS_SIZE <= AXI_BURST_MAX_BYTES) &&
+      (32'(dma_axi_ar.addr[11:0]) + ((32'(dma_axi_ar.len) + 1) << BUS_SIZE) <= AXI_BOUNDARY_BYTES))
+  else $error("read burst shape: addr %h len %0d", dma_axi_ar.addr, dma_axi_ar.len);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_axi_aw_valid |-> (dma_axi_aw.size == 3'(BUS_SIZE)) &&
+      ((32'(dma_axi_aw.len) + 1) << BUS_SIZE <= AXI_BURST_MAX_BYTES) &&
+      (32'(dma_axi_aw.addr[11:0]) + ((32'(dma_axi_aw.len) + 1) << BUS_SIZE) <= AXI_BOUNDARY_BYTES))
+  else $error("write burst shape: addr %h len %0d", dma_axi_aw.addr, dma_axi_aw.len);
+
+  // outstanding limits
+  assert property (@(posedge clk) disable iff (!rst_n) reads_q <= READ_CNT_W'(AXI_MAX_READS))
+  else $error("%0d reads outstanding", reads_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) writes_q <= WRITE_CNT_W'(AXI_MAX_WRITES))
+  else $error("%0d writes outstanding", writes_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_idle |-> (reads_q == '0) && (writes_q == '0));
+
+  // write data follows an accepted AW and matches its length
+  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> (len_count_q != '0));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_take |-> (dma_axi_w_last == (w_beat_q == (AXI_LEN_W + 1)'(w_expected_len))))
+  else $error("WLAST at beat %0d for AWLEN %0d", w_beat_q, w_expected_len);
+
+  // valid held until ready with a stable payload
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_axi_ar_valid && !dma_axi_ar_ready |=> dma_axi_ar_valid && $stable(
+      dma_axi_ar
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_axi_aw_valid && !dma_axi_aw_ready |=> dma_axi_aw_valid && $stable(
+      dma_axi_aw
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_axi_w_valid && !dma_axi_w_ready |=> dma_axi_w_valid && $stable(
+      dma_axi_w
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_spad_wr_valid && !spad_dma_wr_ready |=> dma_spad_wr_valid && $stable(
+      dma_spad_wr
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_spad_rd_valid && !spad_dma_rd_ready |=> dma_spad_rd_valid && $stable(
+      dma_spad_rd
+  ));
+
+  // abort issues nothing new and reports nothing
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cmd_eng_abort
+  ) && dma_axi_ar_valid |-> $past(
+      dma_axi_ar_valid && !dma_axi_ar_ready
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cmd_eng_abort
+  ) && dma_axi_aw_valid |-> $past(
+      dma_axi_aw_valid && !dma_axi_aw_ready
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_eng_abort |-> !dma_cmd_done_valid && !dma_seq_done_valid);
+
+endmodule

@@ -1,0 +1,28 @@
+# DMA unit testbench, both builds
+
+UNIT_TESTS += test-dma
+
+DMA_UNIT_DIR := dv/unit/dma
+DMA_UNIT_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv \
+	-f rtl/dma/dma.f -f dv/sva/dma.f $(DMA_UNIT_DIR)/tb_dma.sv
+DMA_UNIT_DEPS := $(wildcard rtl/dma/*.sv dv/sva/jm_dma*.sv $(DMA_UNIT_DIR)/*) rtl/jm_pkg.sv rtl/common/jm_fifo.sv
+DMA_UNIT_SEEDS ?= 1 2 3
+
+dma_define_large :=
+dma_define_small := -CFLAGS -DJM_BUILD_SMALL
+
+$(BUILD_DIR)/unit-dma-%/Vtb_dma: $(DMA_UNIT_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_dma -GBUILD=$(build_value_$*) $(dma_define_$*) \
+	  -Mdir $(@D) -o Vtb_dma $(DMA_UNIT_SOURCES) $(DMA_UNIT_DIR)/tb_dma.cpp > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+
+.PHONY: test-dma
+test-dma: $(BUILD_DIR)/unit-dma-large/Vtb_dma $(BUILD_DIR)/unit-dma-small/Vtb_dma
+	@for build in $(BUILDS); do \
+	  for seed in $(DMA_UNIT_SEEDS); do \
+	    echo "test-dma $$build seed $$seed"; \
+	    $(BUILD_DIR)/unit-dma-$$build/Vtb_dma +seed=$$seed | tee $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log; \
+	  done; \
+	done

@@ -1,0 +1,268 @@
+module jm_dma
+  import jm_pkg::*;
+  import jm_dma_pkg::*;
+#(
+    parameter jm_build_e BUILD = JM_BUILD_LARGE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic         cmd_dma_desc_valid,
+    output logic         cmd_dma_desc_ready,
+    input  jm_dma_desc_t cmd_dma_desc,
+    output logic         dma_cmd_done_valid,
+    output jm_done_t     dma_cmd_done,
+
+    input  logic         seq_dma_desc_valid,
+    output logic         seq_dma_desc_ready,
+    input  jm_dma_desc_t seq_dma_desc,
+    output logic         dma_seq_done_valid,
+    output jm_done_t     dma_seq_done,
+
+    input  logic cmd_eng_abort,
+    output logic dma_cmd_idle,
+
+    output logic         dma_axi_ar_valid,
+    input  logic         dma_axi_ar_ready,
+    output jm_axi_addr_t dma_axi_ar,
+
+    input  logic                   axi_dma_r_valid,
+    output logic                   axi_dma_r_ready,
+    input  jm_cfg#(BUILD)::axi_r_t axi_dma_r,
+
+    output logic         dma_axi_aw_valid,
+    input  logic         dma_axi_aw_ready,
+    output jm_axi_addr_t dma_axi_aw,
+
+    output logic                   dma_axi_w_valid,
+    input  logic                   dma_axi_w_ready,
+    output jm_cfg#(BUILD)::axi_w_t dma_axi_w,
+
+    input  logic      axi_dma_b_valid,
+    output logic      axi_dma_b_ready,
+    input  jm_axi_b_t axi_dma_b,
+
+    output logic                      dma_spad_wr_valid,
+    input  logic                      spad_dma_wr_ready,
+    output jm_cfg#(BUILD)::spad_req_t dma_spad_wr,
+
+    output logic                      dma_spad_rd_valid,
+    input  logic                      spad_dma_rd_ready,
+    output jm_cfg#(BUILD)::spad_req_t dma_spad_rd,
+    input  logic                      spad_dma_data_valid,
+    input  jm_cfg#(BUILD)::spad_rsp_t spad_dma_data
+);
+
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned ENGINES = 2;
+  localparam int unsigned ENGINE_RD = 0;
+  localparam int unsigned ENGINE_WR = 1;
+  localparam int unsigned ORDER_CNT_W = $clog2(DMA_ORDER_DEPTH + 1);
+
+  logic abort;
+
+  logic [DMA_QUEUES-1:0] queue_valid;
+  logic [DMA_QUEUES-1:0] queue_pop;
+  jm_dma_desc_t [DMA_QUEUES-1:0] queue_head;
+  logic [DMA_QUEUES-1:0][$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic cmd_push_ready;
+  logic seq_push_ready;
+
+  logic [DMA_QUEUES-1:0] queue_engine;
+  logic [DMA_QUEUES-1:0] queue_go;
+  logic [ENGINES-1:0] engine_valid;
+  logic [ENGINES-1:0] engine_ready;
+  jm_dma_job_t [ENGINES-1:0] engine_job;
+  logic [ENGINES-1:0] engine_done_valid;
+  jm_dma_done_t [ENGINES-1:0] engine_done;
+  logic [ENGINES-1:0] engine_idle;
+
+  logic [DMA_QUEUES-1:0] order_in_ready;
+  logic [DMA_QUEUES-1:0] order_valid;
+  logic [DMA_QUEUES-1:0] order_pop;
+  logic [DMA_QUEUES-1:0] order_head;
+  logic [DMA_QUEUES-1:0][ORDER_CNT_W-1:0] order_count;
+
+  logic [ENGINES-1:0][DMA_QUEUES-1:0] held_push;
+  logic [ENGINES-1:0][DMA_QUEUES-1:0] held_in_ready;
+  logic [ENGINES-1:0][DMA_QUEUES-1:0] held_valid;
+  logic [ENGINES-1:0][DMA_QUEUES-1:0] held_pop;
+  jm_done_t [ENGINES-1:0][DMA_QUEUES-1:0] held_head;
+  logic [ENGINES-1:0][DMA_QUEUES-1:0][ORDER_CNT_W-1:0] held_count;
+
+  logic [DMA_QUEUES-1:0] queue_done_valid;
+  jm_done_t [DMA_QUEUES-1:0] queue_done;
+
+  assign abort = cmd_eng_abort;
+
+  // request queues, dropped while aborting
+  assign cmd_dma_desc_ready = abort || cmd_push_ready;
+  assign seq_dma_desc_ready = abort || seq_push_ready;
+
+  jm_fifo #(
+      .T(jm_dma_desc_t),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_cmd_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (cmd_dma_desc_valid && !abort),
+      .in_ready (cmd_push_ready),
+      .in_data  (cmd_dma_desc),
+      .out_valid(queue_valid[DMA_QUEUE_CMD]),
+      .out_ready(queue_pop[DMA_QUEUE_CMD]),
+      .out_data (queue_head[DMA_QUEUE_CMD]),
+      .count    (queue_count[DMA_QUEUE_CMD])
+  );
+
+  jm_fifo #(
+      .T(jm_dma_desc_t),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_seq_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (seq_dma_desc_valid && !abort),
+      .in_ready (seq_push_ready),
+      .in_data  (seq_dma_desc),
+      .out_valid(queue_valid[DMA_QUEUE_SEQ]),
+      .out_ready(queue_pop[DMA_QUEUE_SEQ]),
+      .out_data (queue_head[DMA_QUEUE_SEQ]),
+      .count    (queue_count[DMA_QUEUE_SEQ])
+  );
+
+  // dispatch, the sequencer queue first, each queue only from its head
+  always_comb begin
+    engine_valid = '0;
+    engine_job = '0;
+    queue_go = '0;
+    for (int unsigned queue = 0; queue < DMA_QUEUES; queue++) begin
+      queue_engine[queue] = queue_head[queue].store;
+    end
+    for (int queue = DMA_QUEUES - 1; queue >= 0; queue--) begin
+      if (queue_valid[queue] && !abort && order_in_ready[queue] &&
+          !engine_valid[queue_engine[queue]]) begin
+        engine_valid[queue_engine[queue]] = 1'b1;
+        engine_job[queue_engine[queue]] = '{
+            source: jm_dma_queue_e'(queue),
+            desc: queue_head[queue]
+        };
+        queue_go[queue] = engine_ready[queue_engine[queue]];
+      end
+    end
+  end
+
+  assign queue_pop = queue_go;
+
+  jm_dma_rd #(
+      .BUILD(BUILD)
+  ) u_rd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort            (abort),
+      .job_valid        (engine_valid[ENGINE_RD]),
+      .job_ready        (engine_ready[ENGINE_RD]),
+      .job              (engine_job[ENGINE_RD]),
+      .done_valid       (engine_done_valid[ENGINE_RD]),
+      .done             (engine_done[ENGINE_RD]),
+      .idle             (engine_idle[ENGINE_RD]),
+      .dma_axi_ar_valid (dma_axi_ar_valid),
+      .dma_axi_ar_ready (dma_axi_ar_ready),
+      .dma_axi_ar       (dma_axi_ar),
+      .axi_dma_r_valid  (axi_dma_r_valid),
+      .axi_dma_r_ready  (axi_dma_r_ready),
+      .axi_dma_r        (axi_dma_r),
+      .dma_spad_wr_valid(dma_spad_wr_valid),
+      .spad_dma_wr_ready(spad_dma_wr_ready),
+      .dma_spad_wr      (dma_spad_wr)
+  );
+
+  jm_dma_wr #(
+      .BUILD(BUILD)
+  ) u_wr (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .abort              (abort),
+      .job_valid          (engine_valid[ENGINE_WR]),
+      .job_ready          (engine_ready[ENGINE_WR]),
+      .job                (engine_job[ENGINE_WR]),
+      .done_valid         (engine_done_valid[ENGINE_WR]),
+      .done               (engine_done[ENGINE_WR]),
+      .idle               (engine_idle[ENGINE_WR]),
+      .dma_axi_aw_valid   (dma_axi_aw_valid),
+      .dma_axi_aw_ready   (dma_axi_aw_ready),
+      .dma_axi_aw         (dma_axi_aw),
+      .dma_axi_w_valid    (dma_axi_w_valid),
+      .dma_axi_w_ready    (dma_axi_w_ready),
+      .dma_axi_w          (dma_axi_w),
+      .axi_dma_b_valid    (axi_dma_b_valid),
+      .axi_dma_b_ready    (axi_dma_b_ready),
+      .axi_dma_b          (axi_dma_b),
+      .dma_spad_rd_valid  (dma_spad_rd_valid),
+      .spad_dma_rd_ready  (spad_dma_rd_ready),
+      .dma_spad_rd        (dma_spad_rd),
+      .spad_dma_data_valid(spad_dma_data_valid),
+      .spad_dma_data      (spad_dma_data)
+  );
+
+  // engine of every dispatched descriptor, per queue in dispatch order
+  for (genvar queue = 0; queue < DMA_QUEUES; queue++) begin : g_queue
+    jm_fifo #(
+        .T(logic),
+        .DEPTH(DMA_ORDER_DEPTH)
+    ) u_order_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (queue_go[queue]),
+        .in_ready (order_in_ready[queue]),
+        .in_data  (queue_engine[queue]),
+        .out_valid(order_valid[queue]),
+        .out_ready(order_pop[queue]),
+        .out_data (order_head[queue]),
+        .count    (order_count[queue])
+    );
+
+    // completions held until their queue reaches them
+    for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+      assign held_push[engine][queue] = engine_done_valid[engine] &&
+          (engine_done[engine].source == jm_dma_queue_e'(queue));
+
+      jm_fifo #(
+          .T(jm_done_t),
+          .DEPTH(DMA_ORDER_DEPTH)
+      ) u_held_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (1'b0),
+          .in_valid (held_push[engine][queue]),
+          .in_ready (held_in_ready[engine][queue]),
+          .in_data  (engine_done[engine].done),
+          .out_valid(held_valid[engine][queue]),
+          .out_ready(held_pop[engine][queue]),
+          .out_data (held_head[engine][queue]),
+          .count    (held_count[engine][queue])
+      );
+
+      assign held_pop[engine][queue] = order_pop[queue] && (order_head[queue] == engine[0]);
+    end
+
+    assign order_pop[queue] = order_valid[queue] && held_valid[order_head[queue]][queue];
+    assign queue_done_valid[queue] = order_pop[queue] && !abort;
+    assign queue_done[queue] = held_head[order_head[queue]][queue];
+  end
+
+  assign dma_cmd_done_valid = queue_done_valid[DMA_QUEUE_CMD];
+  assign dma_cmd_done = queue_done[DMA_QUEUE_CMD];
+  assign dma_seq_done_valid = queue_done_valid[DMA_QUEUE_SEQ];
+  assign dma_seq_done = queue_done[DMA_QUEUE_SEQ];
+
+  assign dma_cmd_idle = (queue_valid == '0) && (order_valid == '0) && (engine_idle == '1);
+
+  /* verilator lint_off UNUSED */
+  // occupancy is checked by the bound fifo checkers
+  logic unused_status;
+  assign unused_status = ^{queue_count, order_count, held_count, held_in_ready};
+  /* verilator lint_on UNUSED */
+
+endmodule
