@@ -1,0 +1,154 @@
+module jm_axi_mst_chk
+  import jm_pkg::*;
+#(
+    parameter jm_build_e BUILD = JM_BUILD_LARGE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [                 AXI_ID_W-1:0] m_axi_awid,
+    input logic [               AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [                AXI_LEN_W-1:0] m_axi_awlen,
+    input logic [                          2:0] m_axi_awsize,
+    input logic [                          1:0] m_axi_awburst,
+    input logic [                          3:0] m_axi_awcache,
+    input logic [                          2:0] m_axi_awprot,
+    input logic                                 m_axi_awvalid,
+    input logic                                 m_axi_awready,
+    input logic [  jm_axi_data_bits(BUILD)-1:0] m_axi_wdata,
+    input logic [jm_axi_data_bits(BUILD)/8-1:0] m_axi_wstrb,
+    input logic                                 m_axi_wlast,
+    input logic                                 m_axi_wvalid,
+    input logic                                 m_axi_wready,
+    input logic [                 AXI_ID_W-1:0] m_axi_bid,
+    input logic                                 m_axi_bvalid,
+    input logic                                 m_axi_bready,
+    input logic [                 AXI_ID_W-1:0] m_axi_arid,
+    input logic [               AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic [                AXI_LEN_W-1:0] m_axi_arlen,
+    input logic [                          2:0] m_axi_arsize,
+    input logic [                          1:0] m_axi_arburst,
+    input logic [                          3:0] m_axi_arcache,
+    input logic [                          2:0] m_axi_arprot,
+    input logic                                 m_axi_arvalid,
+    input logic                                 m_axi_arready,
+    input logic [                 AXI_ID_W-1:0] m_axi_rid,
+    input logic                                 m_axi_rlast,
+    input logic                                 m_axi_rvalid,
+    input logic                                 m_axi_rready
+);
+
+  // buffering between the write address and write data ports
+  localparam int unsigned W_LEAD_MAX = 2;
+
+  function automatic logic crosses_page(logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+                                        logic [2:0] size);
+    return ({1'b0, addr[11:0]} + (13'(len) + 13'd1) * (13'd1 << size)) > 13'd4096;
+  endfunction
+
+  function automatic logic too_long(logic [AXI_LEN_W-1:0] len, logic [2:0] size);
+    return ((32'(len) + 1) << size) > AXI_BURST_MAX_BYTES;
+  endfunction
+
+  // outputs quiet in reset
+  assert property (@(posedge clk) !rst_n |-> !m_axi_rready && !m_axi_bready)
+  else $error("ready asserted in reset");
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid)
+  else $error("valid asserted in reset");
+
+  // valid held and payload stable until ready
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+      m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
+                               m_axi_arburst, m_axi_arcache, m_axi_arprot}
+  ))
+  else $error("AR changed before ready");
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+      m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
+                               m_axi_awburst, m_axi_awcache, m_axi_awprot}
+  ))
+  else $error("AW changed before ready");
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+      m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ))
+  else $error("W changed before ready");
+
+  // fixed burst attributes and limits
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+      m_axi_arburst == 2'b01 && m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000 &&
+      !crosses_page(
+      m_axi_araddr, m_axi_arlen, m_axi_arsize
+  ) && !too_long(
+      m_axi_arlen, m_axi_arsize
+  ))
+  else
+    $error(
+        "read burst 0x%h len %0d size %0d breaks a limit", m_axi_araddr, m_axi_arlen, m_axi_arsize
+    );
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+      m_axi_awburst == 2'b01 && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000 &&
+      !crosses_page(
+      m_axi_awaddr, m_axi_awlen, m_axi_awsize
+  ) && !too_long(
+      m_axi_awlen, m_axi_awsize
+  ))
+  else
+    $error(
+        "write burst 0x%h len %0d size %0d breaks a limit", m_axi_awaddr, m_axi_awlen, m_axi_awsize
+    );
+
+  // outstanding bursts
+  int reads_outstanding;
+  int writes_outstanding;
+  int w_bursts_ahead;
+  int unsigned w_beat;
+  int unsigned aw_lens[$];
+  int unsigned w_lens[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_outstanding <= 0;
+      writes_outstanding <= 0;
+      w_bursts_ahead <= 0;
+      w_beat <= 0;
+      aw_lens.delete();
+      w_lens.delete();
+    end else begin
+      reads_outstanding <= reads_outstanding + int'(m_axi_arvalid && m_axi_arready) -
+          int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      writes_outstanding <= writes_outstanding + int'(m_axi_awvalid && m_axi_awready) -
+          int'(m_axi_bvalid && m_axi_bready);
+      w_bursts_ahead <= w_bursts_ahead + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast) -
+          int'(m_axi_awvalid && m_axi_awready);
+      if (m_axi_awvalid && m_axi_awready) aw_lens.push_back(int'(m_axi_awlen));
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (m_axi_wlast) begin
+          w_lens.push_back(w_beat);
+          w_beat <= 0;
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+      if (aw_lens.size() != 0 && w_lens.size() != 0) begin
+        assert (aw_lens[0] == w_lens[0])
+        else $error("write burst of %0d beats for AWLEN %0d", w_lens[0] + 1, aw_lens[0]);
+        void'(aw_lens.pop_front());
+        void'(w_lens.pop_front());
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= int'(AXI_MAX_READS))
+  else $error("%0d reads outstanding", reads_outstanding);
+  assert property (@(posedge clk) disable iff (!rst_n) writes_outstanding <= int'(AXI_MAX_WRITES))
+  else $error("%0d writes outstanding", writes_outstanding);
+  assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding >= 0)
+  else $error("read data without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) writes_outstanding >= 0)
+  else $error("write response without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) w_bursts_ahead <= int'(W_LEAD_MAX))
+  else $error("write data %0d bursts ahead of its address", w_bursts_ahead);
+
+endmodule

@@ -1,0 +1,72 @@
+module jm_regs_chk
+  import jm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   s_axil_awvalid,
+    input logic                   s_axil_awready,
+    input logic                   s_axil_wvalid,
+    input logic                   s_axil_wready,
+    input logic [            1:0] s_axil_bresp,
+    input logic                   s_axil_bvalid,
+    input logic                   s_axil_bready,
+    input logic                   s_axil_arvalid,
+    input logic                   s_axil_arready,
+    input logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic [            1:0] s_axil_rresp,
+    input logic                   s_axil_rvalid,
+    input logic                   s_axil_rready,
+    input logic                   regs_top_irq
+);
+
+  // nothing accepted in reset
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+      !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !regs_top_irq)
+  else $error("register port active in reset");
+
+  // responses held until taken
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=>
+      s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("B changed before ready");
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && $stable(
+      {s_axil_rdata, s_axil_rresp}
+  ))
+  else $error("R changed before ready");
+
+  // one read and one write in flight
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |->
+      !s_axil_awready && !s_axil_wready)
+  else $error("write accepted with a response pending");
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready)
+  else $error("read accepted with data pending");
+
+  // responses are OKAY or SLVERR only
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |->
+      s_axil_bresp == AXI_RESP_OKAY || s_axil_bresp == AXI_RESP_SLVERR);
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |->
+      s_axil_rresp == AXI_RESP_OKAY || s_axil_rresp == AXI_RESP_SLVERR);
+
+  // a response needs a request
+  int writes;
+  int reads;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes <= 0;
+      reads  <= 0;
+    end else begin
+      writes <= writes + int'(s_axil_awvalid && s_axil_awready) -
+          int'(s_axil_bvalid && s_axil_bready);
+      reads <= reads + int'(s_axil_arvalid && s_axil_arready) -
+          int'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) writes >= 0 && writes <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n) reads >= 0 && reads <= 1);
+
+endmodule

@@ -1,0 +1,228 @@
+module jm_ctrl_tb_dma
+  import jm_pkg::*;
+#(
+    parameter jm_build_e BUILD = JM_BUILD_LARGE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic         cmd_dma_desc_valid,
+    output logic         cmd_dma_desc_ready,
+    input  jm_dma_desc_t cmd_dma_desc,
+    output logic         dma_cmd_done_valid,
+    output jm_done_t     dma_cmd_done,
+    input  logic         cmd_eng_abort,
+    output logic         dma_cmd_idle,
+
+    output logic                   dma_axi_ar_valid,
+    input  logic                   dma_axi_ar_ready,
+    output jm_axi_addr_t           dma_axi_ar,
+    input  logic                   axi_dma_r_valid,
+    output logic                   axi_dma_r_ready,
+    input  jm_cfg#(BUILD)::axi_r_t axi_dma_r,
+    output logic                   dma_axi_aw_valid,
+    input  logic                   dma_axi_aw_ready,
+    output jm_axi_addr_t           dma_axi_aw,
+    output logic                   dma_axi_w_valid,
+    input  logic                   dma_axi_w_ready,
+    output jm_cfg#(BUILD)::axi_w_t dma_axi_w,
+    input  logic                   axi_dma_b_valid,
+    output logic                   axi_dma_b_ready,
+    input  jm_axi_b_t              axi_dma_b
+);
+
+  localparam int unsigned STRB_W = jm_axi_data_bits(BUILD) / 8;
+
+  typedef enum int {
+    S_IDLE,
+    S_ADDR,
+    S_DATA,
+    S_RESP,
+    S_WAIT
+  } state_e;
+
+  state_e state;
+  jm_dma_desc_t job;
+  int unsigned beats;
+  int unsigned count;
+  int unsigned delay;
+  bit aborted;
+  bit aw_done;
+  bit error;
+  jm_cause_e cause;
+  logic [AXI_ADDR_W-1:0] error_addr;
+  logic [AXI_ADDR_W-1:0] base;
+  int unsigned max_delay = 40;
+
+  assign dma_cmd_idle = (state == S_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      cmd_dma_desc_ready <= 1'b0;
+      dma_cmd_done_valid <= 1'b0;
+      dma_axi_ar_valid <= 1'b0;
+      dma_axi_aw_valid <= 1'b0;
+      dma_axi_w_valid <= 1'b0;
+      axi_dma_r_ready <= 1'b0;
+      axi_dma_b_ready <= 1'b0;
+    end else begin
+      dma_cmd_done_valid <= 1'b0;
+      if (cmd_eng_abort) aborted = 1'b1;
+      case (state)
+        S_IDLE: begin
+          aborted = 1'b0;
+          cmd_dma_desc_ready <= ($urandom_range(3) != 0);
+          if (cmd_dma_desc_valid && cmd_dma_desc_ready) begin
+            cmd_dma_desc_ready <= 1'b0;
+            job   = cmd_dma_desc;
+            base  = job.mem_addr & ~AXI_ADDR_W'(STRB_W - 1);
+            beats = 1 + $urandom_range(3);
+            // keep the burst inside its 4 KiB page
+            while (((base & 48'hFFF) + beats * STRB_W) > 4096) beats--;
+            count   = 0;
+            error   = 1'b0;
+            aw_done = 1'b0;
+            state <= S_ADDR;
+            if (job.store) begin
+              dma_axi_aw_valid <= 1'b1;
+              dma_axi_aw.addr  <= base;
+              dma_axi_aw.len   <= 8'(beats - 1);
+              dma_axi_aw.size  <= 3'($clog2(STRB_W));
+              dma_axi_w_valid  <= 1'b1;
+              dma_axi_w.data   <= {(STRB_W / 4) {job.job.slot, 16'hD0D0}};
+              dma_axi_w.strb   <= '1;
+              dma_axi_w.last   <= (beats == 1);
+            end else begin
+              dma_axi_ar_valid <= 1'b1;
+              dma_axi_ar.addr  <= base;
+              dma_axi_ar.len   <= 8'(beats - 1);
+              dma_axi_ar.size  <= 3'($clog2(STRB_W));
+            end
+          end
+        end
+        S_ADDR: begin
+          if (job.store) begin
+            if (dma_axi_aw_valid && dma_axi_aw_ready) begin
+              dma_axi_aw_valid <= 1'b0;
+              aw_done = 1'b1;
+            end
+            if (dma_axi_w_valid && dma_axi_w_ready) begin
+              count++;
+              dma_axi_w.last <= (count + 1 == beats);
+              if (count == beats) dma_axi_w_valid <= 1'b0;
+            end
+            if (aw_done && count == beats) begin
+              axi_dma_b_ready <= 1'b1;
+              state <= S_RESP;
+            end
+          end else if (dma_axi_ar_valid && dma_axi_ar_ready) begin
+            dma_axi_ar_valid <= 1'b0;
+            axi_dma_r_ready  <= 1'b1;
+            count = 0;
+            state <= S_DATA;
+          end
+        end
+        S_DATA: begin
+          axi_dma_r_ready <= ($urandom_range(3) != 0);
+          if (axi_dma_r_valid && axi_dma_r_ready) begin
+            if (axi_dma_r.resp[1] && !error) begin
+              error = 1'b1;
+              cause = axi_dma_r.resp[0] ? CAUSE_READ_DECERR : CAUSE_READ_SLVERR;
+              error_addr = base + AXI_ADDR_W'(count * STRB_W);
+            end
+            count++;
+            if (axi_dma_r.last) begin
+              if (count != beats) $error("dma stand-in: %0d beats, expected %0d", count, beats);
+              axi_dma_r_ready <= 1'b0;
+              delay = $urandom_range(max_delay);
+              state <= S_WAIT;
+            end
+          end
+        end
+        S_RESP: begin
+          if (axi_dma_b_valid && axi_dma_b_ready) begin
+            axi_dma_b_ready <= 1'b0;
+            if (axi_dma_b.resp[1]) begin
+              error = 1'b1;
+              cause = axi_dma_b.resp[0] ? CAUSE_WRITE_DECERR : CAUSE_WRITE_SLVERR;
+              error_addr = base;
+            end
+            delay = $urandom_range(max_delay);
+            state <= S_WAIT;
+          end
+        end
+        S_WAIT: begin
+          if (aborted) begin
+            state <= S_IDLE;
+          end else if (delay == 0) begin
+            dma_cmd_done_valid <= 1'b1;
+            dma_cmd_done.job <= job.job;
+            dma_cmd_done.error <= error;
+            dma_cmd_done.cause <= error ? cause : CAUSE_NONE;
+            dma_cmd_done.addr <= error ? error_addr : '0;
+            state <= S_IDLE;
+          end else begin
+            delay--;
+          end
+        end
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+endmodule
+
+module jm_ctrl_tb_seq
+  import jm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic        cmd_seq_mm_valid,
+    output logic        cmd_seq_mm_ready,
+    input  jm_mm_desc_t cmd_seq_mm,
+    output logic        seq_cmd_done_valid,
+    output jm_done_t    seq_cmd_done,
+    input  logic        cmd_eng_abort,
+    output logic        seq_cmd_idle
+);
+
+  bit busy;
+  int unsigned delay;
+  jm_job_t job;
+  int unsigned max_delay = 60;
+
+  assign seq_cmd_idle = !busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy = 1'b0;
+      cmd_seq_mm_ready   <= 1'b0;
+      seq_cmd_done_valid <= 1'b0;
+    end else begin
+      seq_cmd_done_valid <= 1'b0;
+      if (!busy) begin
+        cmd_seq_mm_ready <= ($urandom_range(3) != 0);
+        if (cmd_seq_mm_valid && cmd_seq_mm_ready) begin
+          cmd_seq_mm_ready <= 1'b0;
+          busy  = 1'b1;
+          job   = cmd_seq_mm.job;
+          delay = $urandom_range(max_delay);
+        end
+      end else if (cmd_eng_abort) begin
+        busy = 1'b0;
+      end else if (delay == 0) begin
+        seq_cmd_done_valid <= 1'b1;
+        seq_cmd_done.job   <= job;
+        seq_cmd_done.error <= 1'b0;
+        seq_cmd_done.cause <= CAUSE_NONE;
+        seq_cmd_done.addr  <= '0;
+        busy = 1'b0;
+      end else begin
+        delay--;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,499 @@
+localparam longint unsigned ERR_WINDOW = 48'h0000_7000_0000;
+localparam longint unsigned SIGNAL_ADDR = 48'h0000_0003_0000;
+localparam int unsigned STRB_BYTES = DATA_W / 8;
+
+function automatic logic [31:0] peek_word(longint unsigned addr);
+  logic [31:0] value;
+  for (int i = 0; i < 4; i++) value[i*8+:8] = u_mem.peek(addr + i);
+  return value;
+endfunction
+
+function automatic void clear_windows();
+  u_mem.slverr_lo = 0;
+  u_mem.slverr_hi = 0;
+  u_mem.decerr_lo = 0;
+  u_mem.decerr_hi = 0;
+endfunction
+
+task automatic check_halt(input string name, input jm_cause_e cause, input int unsigned index,
+                          input longint unsigned addr);
+  rd_check(REG_STATUS, 32'h2);
+  rd_check(REG_ERR_CAUSE, 32'(cause));
+  rd_check(REG_ERR_INDEX, index);
+  rd_check(REG_ERR_ADDR_LO, 32'(addr));
+  rd_check(REG_ERR_ADDR_HI, 32'(addr >> 32));
+  rd_check(REG_INT_STATUS, 32'h100);
+  wr(REG_INT_STATUS, 32'h100);
+  if (failures != 0) $display("  after %s", name);
+endtask
+
+task automatic clear_error();
+  wr(REG_CTRL, 32'h5);
+  wait_idle();
+  rd_check(REG_STATUS, 32'h0);
+  rd_check(REG_ERR_CAUSE, 32'h0);
+endtask
+
+task automatic test_registers();
+  logic [1:0] resp;
+  $display("test registers");
+  rd_check(REG_ID, JM_ID_VALUE);
+  rd_check(REG_VERSION, JM_VERSION_VALUE);
+  rd_check(REG_CONFIG0, {8'd0, 8'(jm_lanes(BUILD)), 8'(jm_array_dim(BUILD)), 8'(jm_array_dim(BUILD))
+           });
+  rd_check(REG_CONFIG1, {16'(DATA_W), 16'(SPAD_BYTES / 1024)});
+  rd_check(REG_CTRL, 0);
+  rd_check(REG_STATUS, 0);
+  rd_check(REG_RING_SIZE, 1);
+  rd_check(12'h018, 0, AXI_RESP_SLVERR);
+  rd_check(12'h0C0, 0, AXI_RESP_SLVERR);
+  rd_check(12'h081, 0, AXI_RESP_SLVERR);
+  wr(12'h018, 1, AXI_RESP_SLVERR);
+  wr(REG_RING_SIZE, 0, AXI_RESP_SLVERR);
+  wr(REG_RING_SIZE, 17, AXI_RESP_SLVERR);
+  rd_check(REG_RING_SIZE, 1);
+  wr(REG_RING_SIZE, 2);
+  wr(REG_RING_TAIL, 7);
+  rd_check(REG_RING_TAIL, 3);
+  wr(REG_RING_TAIL, 0);
+  wr(REG_RING_BASE_LO, 32'hFFFF_FFFF);
+  rd_check(REG_RING_BASE_LO, 32'hFFFF_FFC0);
+  wr(REG_RING_BASE_HI, 32'hFFFF_FFFF);
+  rd_check(REG_RING_BASE_HI, 32'h0000_FFFF);
+  wr(REG_CQ_BASE_LO, 32'hFFFF_FFFF);
+  rd_check(REG_CQ_BASE_LO, 32'hFFFF_FFF8);
+  wr(REG_SEM_BASE + 12, 32'h1122_3344);
+  reg_write(REG_SEM_BASE + 12, 32'hAABB_CCDD, 4'b0101, resp);
+  rd_check(REG_SEM_BASE + 12, 32'h11BB_33DD);
+  reg_write(REG_INT_ENABLE, 32'h3FF, 4'b0010, resp);
+  rd_check(REG_INT_ENABLE, 32'h300);
+  wr(REG_INT_ENABLE, 0);
+  wr(REG_SEM_BASE + 12, 0);
+  wr(REG_CTRL, 1);
+  wr(REG_RING_BASE_LO, 0, AXI_RESP_SLVERR);
+  rd_check(REG_RING_BASE_LO, 32'hFFFF_FFC0);
+  wr(REG_RING_HEAD, 1, AXI_RESP_SLVERR);
+  wr(REG_RING_SIZE, 4, AXI_RESP_SLVERR);
+  wr(REG_CTRL, 0);
+  rd_check(REG_CYCLES_HI, 0);
+endtask
+
+task automatic test_basic();
+  $display("test basic");
+  setup_ring(4);
+  push_cmd(dma_cmd(OP_LOAD, 16'h1001, 64'h4_0000, 0, 256), STAT_DONE);
+  push_cmd(mm_cmd(16'h1002, 64, 64, 64), STAT_DONE);
+  push_cmd(dma_cmd(OP_STORE, 16'h1003, 64'h5_0000, 0, 128, 2), STAT_DONE);
+  push_cmd(sem_cmd(OP_SEM_SIGNAL, 16'h1004, 2, 5), STAT_DONE);
+  push_cmd(sem_cmd(OP_SEM_WAIT, 16'h1005, 2, 5), STAT_DONE);
+  push_cmd(misc_cmd(OP_FENCE, 16'h1006), STAT_DONE);
+  push_cmd(misc_cmd(OP_INTERRUPT, 16'h1007, 3), STAT_DONE);
+  push_cmd(sem_cmd(OP_SEM_SIGNAL, 16'h1008, 0, 32'hCAFE_F00D, 1, SIGNAL_ADDR + 4), STAT_DONE);
+  push_cmd(dma_cmd(OP_LOAD, 16'h1009, 64'h4_1000, 64, 64), STAT_DONE);
+  doorbell();
+  wait_idle();
+  check_records("basic");
+  rd_check(REG_RING_HEAD, sw_tail);
+  rd_check(REG_SEM_BASE + 8, 5);
+  if (peek_word(SIGNAL_ADDR + 4) !== 32'hCAFE_F00D) fail("signal write value");
+  rd_check(REG_INT_STATUS, 32'h8);
+  if (irq !== 1'b0) fail("irq without enable");
+  wr(REG_INT_ENABLE, 32'h8);
+  repeat (3) @(posedge clk);
+  if (irq !== 1'b1) fail("irq not raised");
+  wr(REG_INT_STATUS, 32'h8);
+  repeat (3) @(posedge clk);
+  if (irq !== 1'b0) fail("irq not cleared");
+  rd_check(REG_INT_STATUS, 0);
+  wr(REG_INT_ENABLE, 0);
+endtask
+
+task automatic test_wrap();
+  $display("test wrap");
+  setup_ring(2);
+  for (int round = 0; round < 6; round++) begin
+    for (int i = 0; i < 3; i++) begin
+      push_cmd(dma_cmd(OP_LOAD, 16'(16'h2000 + round * 4 + i), 64'h4_0000 + 64 * i, 0, 64),
+               STAT_DONE);
+    end
+    doorbell();
+    wait_idle();
+    check_records("wrap");
+  end
+  setup_ring(6);
+  for (int i = 0; i < 63; i++) begin
+    push_cmd(misc_cmd(OP_FENCE, 16'(16'h2100 + i)), STAT_DONE);
+  end
+  doorbell();
+  wait_idle();
+  check_records("wrap burst");
+endtask
+
+task automatic bad_command(input string name, input logic [CMD_BITS-1:0] data,
+                           input jm_cause_e cause);
+  int unsigned slot;
+  push_cmd(dma_cmd(OP_LOAD, 16'h3000, 64'h4_0000, 0, 64), STAT_DONE);
+  slot = sw_tail;
+  push_cmd(data, STAT_FAILED, cause);
+  push_cmd(dma_cmd(OP_LOAD, 16'h3002, 64'h4_0000, 0, 64), STAT_CANCELLED);
+  push_cmd(misc_cmd(OP_FENCE, 16'h3003), STAT_CANCELLED);
+  doorbell();
+  wait_idle();
+  check_records(name);
+  check_halt(name, cause, slot, 0);
+  clear_error();
+endtask
+
+task automatic test_decode();
+  jm_cmd_dma_t dma;
+  jm_cmd_mm_t  mm;
+  $display("test decode");
+  setup_ring(4);
+  bad_command("opcode 0", '0, CAUSE_OPCODE);
+  bad_command("opcode 9", misc_cmd(jm_opcode_e'(8'd9), 16'h3001), CAUSE_OPCODE);
+  dma = dma_cmd(OP_LOAD, 16'h3001, 64'h4_0000, 0, 64);
+  dma.flags = 8'h01;
+  bad_command("load flags", dma, CAUSE_FIELD);
+  dma = dma_cmd(OP_LOAD, 16'h3001, 64'h4_0000, 0, 64);
+  dma.reserved[23] = 8'h01;
+  bad_command("load reserved", dma, CAUSE_FIELD);
+  bad_command("row bytes zero", dma_cmd(OP_STORE, 16'h3001, 64'h4_0000, 0, 0), CAUSE_FIELD);
+  bad_command("row bytes large", dma_cmd(OP_STORE, 16'h3001, 64'h4_0000, 0, SPAD_BYTES + 1),
+              CAUSE_FIELD);
+  bad_command("count zero", dma_cmd(OP_LOAD, 16'h3001, 64'h4_0000, 0, 64, 0), CAUSE_FIELD);
+  bad_command("memory high", dma_cmd(OP_LOAD, 16'h3001, 64'h1_0000_0000_0000, 0, 64), CAUSE_FIELD);
+  bad_command("memory extent", dma_cmd(OP_LOAD, 16'h3001, 64'hFFFF_FFFF_FFC0, 0, 65), CAUSE_FIELD);
+  bad_command("spad stride", dma_cmd(OP_LOAD, 16'h3001, 64'h4_0000, 0, 64, 2, 1, SPAD_BYTES),
+              CAUSE_FIELD);
+  bad_command("spad extent", dma_cmd(OP_LOAD, 16'h3001, 64'h4_0000, SPAD_BYTES - 64, 64, 2, 1, 64),
+              CAUSE_RANGE);
+  bad_command("spad address", dma_cmd(OP_LOAD, 16'h3001, 64'h4_0000, SPAD_BYTES, 1), CAUSE_RANGE);
+  mm = mm_cmd(16'h3001, 64, 64, 64);
+  mm.a_fmt = FMT_E4M3;
+  mm.b_fmt = FMT_E4M3;
+  mm.out.out_fmt = OUT_FP32;
+  bad_command("matmul fp8", mm, CAUSE_FIELD);
+  mm = mm_cmd(16'h3001, 64, 64, 64);
+  mm.a_fmt = FMT_E4M3;
+  bad_command("matmul int with fp", mm, CAUSE_FIELD);
+  mm = mm_cmd(16'h3001, 64, 64, 64);
+  mm.a_addr = 48'(LINE_BYTES / 2);
+  bad_command("matmul misaligned", mm, CAUSE_FIELD);
+  mm = mm_cmd(16'h3001, 64, 64, 64);
+  mm.c_stride = 24'(LINE_BYTES);
+  bad_command("matmul short stride", mm, CAUSE_FIELD);
+  mm = mm_cmd(16'h3001, 64, 64, 64);
+  mm.c_addr = 48'(SPAD_BYTES - LINE_BYTES);
+  bad_command("matmul c extent", mm, CAUSE_RANGE);
+  mm = mm_cmd(16'h3001, 64, 64, 64);
+  mm.batch_minus1 = 1;
+  bad_command("matmul batch", mm, CAUSE_FIELD);
+  bad_command("post-process", misc_cmd(OP_POSTPROC, 16'h3001), CAUSE_FIELD);
+  bad_command("fence vector", misc_cmd(OP_FENCE, 16'h3001, 1), CAUSE_FIELD);
+  bad_command("wait mem_write", sem_cmd(OP_SEM_WAIT, 16'h3001, 1, 0, 1, SIGNAL_ADDR), CAUSE_FIELD);
+  bad_command("signal misaligned", sem_cmd(OP_SEM_SIGNAL, 16'h3001, 1, 0, 1, SIGNAL_ADDR + 2),
+              CAUSE_FIELD);
+  bad_command("signal address", sem_cmd(OP_SEM_SIGNAL, 16'h3001, 1, 0, 0, SIGNAL_ADDR),
+              CAUSE_FIELD);
+endtask
+
+task automatic test_halt_tail();
+  int unsigned slot;
+  logic [31:0] retired_before;
+  logic [1:0] resp;
+  $display("test halt tail");
+  setup_ring(4);
+  slot = sw_tail;
+  push_cmd(misc_cmd(jm_opcode_e'(8'hFF), 16'h3100), STAT_FAILED, CAUSE_OPCODE);
+  doorbell();
+  wait_idle();
+  check_records("halt");
+  check_halt("halt", CAUSE_OPCODE, slot, 0);
+  push_cmd(dma_cmd(OP_LOAD, 16'h3101, 64'h4_0000, 0, 64), STAT_DONE);
+  push_cmd(misc_cmd(OP_INTERRUPT, 16'h3102, 7), STAT_DONE);
+  doorbell();
+  repeat (300) @(posedge clk);
+  reg_read(REG_RETIRED, retired_before, resp);
+  if (retired_before != expected_retired) fail("commands ran while halted");
+  clear_error();
+  check_records("after clear");
+  rd_check(REG_INT_STATUS, 32'h80);
+  wr(REG_INT_STATUS, 32'h80);
+endtask
+
+task automatic test_engine_errors();
+  int unsigned slot;
+  longint unsigned addr;
+  $display("test engine errors");
+  setup_ring(4);
+  u_mem.slverr_lo = ERR_WINDOW;
+  u_mem.slverr_hi = ERR_WINDOW + 4096;
+  addr = (ERR_WINDOW + 64) & ~longint'(STRB_BYTES - 1);
+  push_cmd(mm_cmd(16'h4000, 16, 16, 16), STAT_DONE);
+  slot = sw_tail;
+  push_cmd(dma_cmd(OP_LOAD, 16'h4001, ERR_WINDOW + 64, 0, 64), STAT_FAILED, CAUSE_READ_SLVERR);
+  push_cmd(mm_cmd(16'h4002, 16, 16, 16), STAT_CANCELLED);
+  doorbell();
+  wait_idle();
+  check_records("read error");
+  check_halt("read error", CAUSE_READ_SLVERR, slot, addr);
+  clear_error();
+  clear_windows();
+  u_mem.decerr_lo = ERR_WINDOW;
+  u_mem.decerr_hi = ERR_WINDOW + 4096;
+  slot = sw_tail;
+  push_cmd(dma_cmd(OP_STORE, 16'h4003, ERR_WINDOW, 0, 64), STAT_FAILED, CAUSE_WRITE_DECERR);
+  push_cmd(misc_cmd(OP_FENCE, 16'h4004), STAT_CANCELLED);
+  doorbell();
+  wait_idle();
+  check_records("write error");
+  check_halt("write error", CAUSE_WRITE_DECERR, slot, ERR_WINDOW);
+  clear_error();
+  slot = sw_tail;
+  push_cmd(sem_cmd(OP_SEM_SIGNAL, 16'h4005, 0, 1, 1, ERR_WINDOW + 8), STAT_FAILED,
+           CAUSE_WRITE_DECERR);
+  push_cmd(misc_cmd(OP_FENCE, 16'h4006), STAT_CANCELLED);
+  doorbell();
+  wait_idle();
+  check_records("signal error");
+  check_halt("signal error", CAUSE_WRITE_DECERR, slot, ERR_WINDOW + 8);
+  clear_error();
+  clear_windows();
+endtask
+
+task automatic test_fetch_error();
+  int unsigned slot;
+  $display("test fetch error");
+  setup_ring(4);
+  push_cmd(misc_cmd(OP_FENCE, 16'h5000), STAT_DONE);
+  push_cmd(misc_cmd(OP_FENCE, 16'h5001), STAT_DONE);
+  slot = sw_tail;
+  push_cmd(misc_cmd(OP_FENCE, 16'h5002), STAT_FAILED, CAUSE_FETCH_SLVERR);
+  push_cmd(misc_cmd(OP_FENCE, 16'h5003), STAT_CANCELLED);
+  u_mem.slverr_lo = RING_BASE + 64 * slot;
+  u_mem.slverr_hi = RING_BASE + 64 * slot + 64;
+  doorbell();
+  wait_idle();
+  check_records("fetch error");
+  check_halt("fetch error", CAUSE_FETCH_SLVERR, slot, RING_BASE + 64 * slot);
+  clear_windows();
+  clear_error();
+endtask
+
+task automatic test_record_error();
+  $display("test record error");
+  setup_ring(4);
+  u_mem.slverr_lo = CQ_BASE + 8;
+  u_mem.slverr_hi = CQ_BASE + 16;
+  push_cmd(misc_cmd(OP_FENCE, 16'h6000), STAT_DONE);
+  push_cmd(dma_cmd(OP_LOAD, 16'h6001, 64'h4_0000, 0, 64), STAT_DONE);
+  push_cmd(misc_cmd(OP_FENCE, 16'h6002), STAT_DONE);
+  doorbell();
+  wait_idle();
+  begin
+    expect_t later[$];
+    later   = expects[1:2];
+    expects = expects[0:0];
+    check_records("record error");
+    check_halt("record error", CAUSE_RECORD_SLVERR, 1, CQ_BASE + 8);
+    rd_check(REG_RING_HEAD, 1);
+    clear_windows();
+    expects = later;
+  end
+  clear_error();
+  check_records("record error resume");
+endtask
+
+task automatic test_abort();
+  $display("test abort");
+  setup_ring(4);
+  wr(REG_CTRL, 32'h3);
+  wait_idle();
+  rd_check(REG_INT_STATUS, 32'h200);
+  wr(REG_INT_STATUS, 32'h200);
+  u_seq.max_delay = 5000;
+  push_cmd(misc_cmd(OP_FENCE, 16'h7000), STAT_DONE);
+  push_cmd(mm_cmd(16'h7001, 16, 16, 16), STAT_ABORTED);
+  push_cmd(dma_cmd(OP_LOAD, 16'h7002, 64'h4_0000, 0, 64), STAT_ABORTED);
+  push_cmd(misc_cmd(OP_INTERRUPT, 16'h7003, 1), STAT_ABORTED);
+  doorbell();
+  repeat (400) @(posedge clk);
+  wr(REG_CTRL, 32'h3);
+  wait_idle();
+  check_records("abort");
+  rd_check(REG_INT_STATUS, 32'h200);
+  rd_check(REG_STATUS, 0);
+  wr(REG_INT_STATUS, 32'h200);
+  u_seq.max_delay = 60;
+  push_cmd(mm_cmd(16'h7004, 16, 16, 16), STAT_DONE);
+  doorbell();
+  wait_idle();
+  check_records("after abort");
+  u_seq.max_delay = 5000;
+  push_cmd(misc_cmd(jm_opcode_e'(8'h0), 16'h7005), STAT_ABORTED);
+  push_cmd(misc_cmd(OP_FENCE, 16'h7006), STAT_ABORTED);
+  doorbell();
+  wr(REG_CTRL, 32'h3);
+  wait_idle();
+  check_records("abort running");
+  rd_check(REG_INT_STATUS, 32'h200);
+  wr(REG_INT_STATUS, 32'h200);
+  u_seq.max_delay = 60;
+endtask
+
+task automatic test_sem_wait();
+  logic [31:0] status;
+  logic [ 1:0] resp;
+  $display("test semaphore wait");
+  setup_ring(4);
+  wr(REG_SEM_BASE + 20, 1);
+  push_cmd(sem_cmd(OP_SEM_WAIT, 16'h8000, 5, 3), STAT_DONE);
+  push_cmd(misc_cmd(OP_INTERRUPT, 16'h8001, 0), STAT_DONE);
+  push_cmd(sem_cmd(OP_SEM_SIGNAL, 16'h8002, 5, 32'hFFFF_FFFF), STAT_DONE);
+  doorbell();
+  repeat (300) @(posedge clk);
+  reg_read(REG_STATUS, status, resp);
+  if (status[0] !== 1'b1) fail("wait did not block");
+  rd_check(REG_RETIRED, expected_retired);
+  wr(REG_SEM_BASE + 20, 3);
+  wait_idle();
+  check_records("semaphore wait");
+  rd_check(REG_SEM_BASE + 20, 2);
+  rd_check(REG_INT_STATUS, 1);
+  wr(REG_INT_STATUS, 1);
+endtask
+
+task automatic test_random(input int unsigned count);
+  $display("test random, %0d commands", count);
+  setup_ring(5);
+  for (int n = 0; n < count;) begin
+    int unsigned batch;
+    batch = 1 + $urandom_range(20);
+    // software keeps one slot free and never overwrites an unretired slot
+    if (batch > ring_slots() - 1 - expects.size()) batch = ring_slots() - 1 - expects.size();
+    for (int i = 0; i < batch; i++) begin
+      logic [15:0] tag;
+      tag = 16'($urandom);
+      case ($urandom_range(
+          6
+      ))
+        0: push_cmd(dma_cmd(OP_LOAD, tag, 64'h4_0000 + 64 * $urandom_range(255), 0, 64), STAT_DONE);
+        1:
+        push_cmd(dma_cmd(OP_STORE, tag, 64'h5_0000 + 64 * $urandom_range(255), 0, 64), STAT_DONE);
+        2:
+        push_cmd(mm_cmd(
+                 tag, 1 + $urandom_range(127), 1 + $urandom_range(127), 1 + $urandom_range(127)),
+                 STAT_DONE);
+        3: push_cmd(misc_cmd(OP_FENCE, tag), STAT_DONE);
+        4: push_cmd(sem_cmd(OP_SEM_WAIT, tag, 9, 0), STAT_DONE);
+        5: push_cmd(sem_cmd(OP_SEM_SIGNAL, tag, 9, 1), STAT_DONE);
+        default:
+        push_cmd(sem_cmd(OP_SEM_SIGNAL, tag, 0, 32'(n), 1, SIGNAL_ADDR + 4 * i), STAT_DONE);
+      endcase
+      n++;
+      if (n == count) break;
+    end
+    if (expects.size() >= ring_slots() - 8 || n == count) begin
+      doorbell();
+      wait_idle();
+      check_records("random");
+    end else if ($urandom_range(1)) begin
+      doorbell();
+    end
+  end
+endtask
+
+task automatic test_abort_error();
+  $display("test abort during an error drain");
+  setup_ring(4);
+  u_seq.max_delay = 3000;
+  push_cmd(mm_cmd(16'h9000, 16, 16, 16), STAT_ABORTED);
+  push_cmd(misc_cmd(jm_opcode_e'(8'h0), 16'h9001), STAT_ABORTED);
+  push_cmd(misc_cmd(OP_FENCE, 16'h9002), STAT_ABORTED);
+  doorbell();
+  repeat (300) @(posedge clk);
+  wr(REG_CTRL, 32'h3);
+  wait_idle();
+  u_seq.max_delay = 60;
+  check_records("abort during error");
+  rd_check(REG_STATUS, 0);
+  rd_check(REG_ERR_CAUSE, 0);
+  rd_check(REG_INT_STATUS, 32'h200);
+  wr(REG_INT_STATUS, 32'h200);
+  push_cmd(misc_cmd(OP_FENCE, 16'h9003), STAT_DONE);
+  doorbell();
+  wait_idle();
+  check_records("after abort during error");
+endtask
+
+task automatic test_reset();
+  $display("test reset under traffic");
+  setup_ring(4);
+  u_seq.max_delay = 400;
+  for (int i = 0; i < 10; i++) begin
+    push_cmd(mm_cmd(16'(16'hA000 + i), 16, 16, 16), STAT_DONE);
+  end
+  doorbell();
+  repeat (500) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (2) @(negedge clk);
+  if (s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0 ||
+      m_axi_rready !== 1'b0 || m_axi_bready !== 1'b0 || m_axi_arvalid !== 1'b0 ||
+      m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 || irq !== 1'b0) begin
+    fail("port active in reset");
+  end
+  rst_n = 1'b1;
+  u_seq.max_delay = 60;
+  expects.delete();
+  expected_retired = 0;
+  rd_check(REG_ID, JM_ID_VALUE);
+  rd_check(REG_STATUS, 0);
+  rd_check(REG_RETIRED, 0);
+  rd_check(REG_RING_HEAD, 0);
+  rd_check(REG_CTRL, 0);
+  rd_check(REG_SEM_BASE, 0);
+  test_basic();
+endtask
+
+initial begin
+  int unsigned seed;
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  $display("build %s seed %0d", BUILD == JM_BUILD_LARGE ? "large" : "small", seed);
+  void'($urandom(seed));
+  s_axil_awvalid = 1'b0;
+  s_axil_wvalid  = 1'b0;
+  s_axil_bready  = 1'b0;
+  s_axil_arvalid = 1'b0;
+  s_axil_rready  = 1'b0;
+  repeat (5) @(posedge clk);
+  if (s_axil_awready !== 1'b0 || s_axil_arready !== 1'b0 || m_axi_rready !== 1'b0 ||
+      m_axi_bready !== 1'b0) begin
+    fail("ready asserted in reset");
+  end
+  rst_n <= 1'b1;
+  repeat (3) @(posedge clk);
+  test_registers();
+  test_basic();
+  test_wrap();
+  test_decode();
+  test_halt_tail();
+  test_engine_errors();
+  test_fetch_error();
+  test_record_error();
+  test_abort();
+  test_sem_wait();
+  test_abort_error();
+  test_random(400);
+  test_reset();
+  if (failures == 0) begin
+    $display("PASS jm_ctrl_tb %0d cycles", cycles);
+  end else begin
+    $display("FAIL jm_ctrl_tb %0d failures", failures);
+  end
+  $finish;
+end
+
+final begin
+  if (failures != 0) $fatal(1, "failures");
+end

@@ -1,0 +1,2 @@
+rtl/axi/jm_axi_slice.sv
+rtl/axi/jm_axi_mst.sv

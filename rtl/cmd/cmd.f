@@ -1,0 +1,5 @@
+rtl/cmd/jm_cmd_pkg.sv
+rtl/cmd/jm_cmd_fetch.sv
+rtl/cmd/jm_cmd_decode.sv
+rtl/cmd/jm_cmd_write.sv
+rtl/cmd/jm_cmd.sv

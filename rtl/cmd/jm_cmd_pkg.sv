@@ -1,0 +1,78 @@
+package jm_cmd_pkg;
+  import jm_pkg::*;
+
+  localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned RETIRE_DEPTH = 8;
+  localparam int unsigned EXTENT_UNITS = 6;
+  localparam int unsigned EXT_BASE_W = AXI_ADDR_W;
+  localparam int unsigned EXT_LEN_W = SPAD_ADDR_W + 1;
+  localparam int unsigned EXT_X_W = 17;
+  localparam int unsigned EXT_Y_W = 32;
+  localparam int unsigned EXT_PRODUCT_W = EXT_X_W + EXT_Y_W;
+  localparam int unsigned EXT_END_W = EXT_PRODUCT_W + 2;
+
+  // how the dispatcher handles a decoded command
+  typedef enum logic [2:0] {
+    KIND_DMA = 3'd0,
+    KIND_MM = 3'd1,
+    KIND_WAIT = 3'd2,
+    KIND_SIGNAL = 3'd3,
+    KIND_FENCE = 3'd4,
+    KIND_INTERRUPT = 3'd5,
+    KIND_FAIL = 3'd6
+  } jm_cmd_kind_e;
+
+  // command as fetched, with the fetch response folded in
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [CMD_BITS-1:0] data;
+    jm_cause_e cause;
+    logic [AXI_ADDR_W-1:0] addr;
+  } jm_cmd_raw_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [TAG_W-1:0] tag;
+    jm_cmd_kind_e kind;
+    jm_cause_e cause;
+    logic [AXI_ADDR_W-1:0] err_addr;
+    jm_dma_desc_t dma;
+    jm_mm_desc_t mm;
+    logic [SEM_IDX_W-1:0] sem;
+    logic [31:0] value;
+    logic mem_write;
+    logic [AXI_ADDR_W-1:0] mem_addr;
+    logic [2:0] vector;
+  } jm_cmd_dec_t;
+
+  // one extent check, base + len + x1 * y1 + x2 * y2
+  typedef struct packed {
+    logic used;
+    logic in_memory;
+    logic [EXT_BASE_W-1:0] base;
+    logic [EXT_LEN_W-1:0] len;
+    logic [EXT_X_W-1:0] x1;
+    logic [EXT_Y_W-1:0] y1;
+    logic [EXT_X_W-1:0] x2;
+    logic [EXT_Y_W-1:0] y2;
+  } jm_extent_t;
+
+  // record or signal write
+  typedef struct packed {
+    logic signal;
+    jm_record_t record;
+    logic [AXI_ADDR_W-1:0] mem_addr;
+    logic [31:0] value;
+  } jm_cmd_wr_req_t;
+
+  // retirement queue entry
+  typedef struct packed {
+    logic pending;
+    logic [SLOT_W-1:0] slot;
+    logic [TAG_W-1:0] tag;
+    jm_status_e status;
+    jm_cause_e cause;
+    logic [AXI_ADDR_W-1:0] addr;
+  } jm_retire_t;
+
+endpackage

@@ -1,0 +1,1 @@
+rtl/regs/jm_regs.sv
