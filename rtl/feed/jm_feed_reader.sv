@@ -107,7 +107,10 @@ module jm_feed_reader
       req_line_q  <= '0;
       req_chunk_q <= '0;
     end else if (flush) begin
-      req_valid_q <= 1'b0;
+      // a pending request stays up until accepted, its data is dropped on return
+      if (req_fire) begin
+        req_valid_q <= 1'b0;
+      end
     end else if (gen) begin
       req_valid_q <= 1'b1;
       req_line_q  <= gen_addr[LINE_OFS_W+:LINE_ADDR_W];
