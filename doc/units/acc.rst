@@ -1,0 +1,114 @@
+Accumulator and post-processor drain path
+=========================================
+
+Accumulator
+-----------
+
+``jm_acc`` holds two halves of 512 rows, each row C values of 32 bits, in ``fakeregfile_128x64`` macros behind ``jm_ram_1r1w``. Two adjacent columns (2p and 2p+1) share one 64-bit macro word and form one slice (``jm_acc_slice``). A slice owns one RAM of 512 x 64 bits per half (four macros deep), so a half is C/2 macros wide. Every slice carries its own row address, which keeps the column skew of the array all the way to the macros. Column 2p is delayed by one cycle inside the slice so that both columns of a pair use the same address in the same cycle.
+
+An update reads its row, forms the new value and writes it back. INT32 and UINT32 updates add ``sum[0]`` to the old value (or to zero when ``tag.first`` is set) with 32-bit wraparound. FP32 updates add ``sum[0]`` to ``sum[count-1]`` one at a time in ascending K, starting from +0 when ``tag.first`` is set. Both kinds go through the same chain of ``jm_fp32_add`` instances, so every update has the same latency. Integer updates use the adder's integer mode, and an FP32 block past ``count`` is added as -0, which leaves every value unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Large
+     - Small
+   * - Columns (C)
+     - 64
+     - 16
+   * - Slices
+     - 32
+     - 8
+   * - Macros
+     - 256
+     - 64
+   * - Adders per column (CHAIN)
+     - 4
+     - 1
+   * - Adder latency
+     - 5 cycles
+     - 5 cycles
+   * - Chain latency (D)
+     - 20 cycles
+     - 5 cycles
+   * - Largest FP32 ``count`` accepted
+     - 4
+     - 1
+
+
+Update timing
+~~~~~~~~~~~~~
+
+Cycle t is the cycle in which the odd column of a pair is on ``colred_acc_upd``. The even column is on the port at t-1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Action
+   * - t+1
+     - s0
+     - read issued to the macros of the half
+   * - t+2
+     - s1
+     - read data, forwarding select, start value
+   * - t+3
+     - s2
+     - first adder of the chain
+   * - t+3+D
+     - write
+     - write port, written at the end of the cycle
+
+
+A later update of the same row reads the macros before the earlier result is written whenever the two are fewer than D+3 cycles apart. The result is then forwarded from the write port, from the word written one cycle earlier, or from the last adder stage. The slice gives the right sum for any spacing of D cycles or more, which is below L_ACC (24) in both builds.
+
+Ownership and drain
+~~~~~~~~~~~~~~~~~~~
+
+``acc_seq_owned[h]`` is set in the cycle after ``seq_acc_take_valid`` with ``seq_acc_take_half`` = h. A drain waits in a two-entry queue until the update with ``tag.last`` = 1 for its half has been written by the last slice. It then reads rows 0 to ``rows``-1 in order, up to two rows in three cycles, which is faster than the post-processor takes them. Read data stays on the macro outputs until the next read of that half, so the macros serve as the second row buffer behind the ``acc_vpu_row`` register. The half stays owned until its last row has been moved into that register. A drain with ``rows`` = 0 releases its half without sending a row.
+
+The first drain row is valid four cycles after the last-row marker has been written, if the drain is already queued. ``kind`` on the drained rows is the kind of the update that carried the marker.
+
+Abort
+~~~~~
+
+While ``cmd_eng_abort`` is 1 the update pipeline runs on. Once no update is on the ports or in any slice, the drain queue, the running drain and the row register are cleared and both ownership flags drop. ``acc_seq_idle`` is 1 when no update is on the ports or in a slice, no drain is queued or running and no row is waiting.
+
+Post-processor
+--------------
+
+``jm_vpu`` drains one accumulator row in C/L = 4 cycles, L values per cycle, and writes raw INT32 results. Row r of a drain goes to scratchpad bytes ``c_addr + r*c_stride + 4n``, little-endian, for columns n < ``n_valid``. The line address of a row is kept as a running sum of ``c_stride``, so ``c_addr`` and ``c_stride`` must be multiples of the line size. The large build writes one 64-byte line per cycle. The small build gathers two cycles of 4 values into one 32-byte line. Bytes of columns at or past ``n_valid`` are masked, and a line that holds no valid column is not written.
+
+Writes leave through a two-entry queue, so ``spad_vpu_wr_ready`` may drop at any time. ``vpu_seq_done_valid`` pulses in the cycle after the last write of a drain has been accepted. ``vpu_spad_rd_valid`` stays 0. While ``cmd_eng_abort`` is 1 the post-processor accepts and drops new drains and accumulator rows, clears its queues and reports ``vpu_seq_idle`` = 1 once empty.
+
+The lane stage (``ctrl_s1``, ``lanes_s1``) sits between the row split and the line assembly. Conversion, scale and bias and the special functions are meant to be placed there.
+
+Verification
+------------
+
+``make test-acc`` runs three testbenches from ``dv/unit/acc``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Build
+     - Seeds
+     - Content
+   * - ``tb_fp32_add``
+     - both (one leaf)
+     - 0x5EED0A11
+     - 2,000,000 random and edge operands against host binary32 addition, integer mode included
+   * - ``tb_acc``
+     - large
+     - 1, 2
+     - accumulator and post-processor against a reference model
+   * - ``tb_acc``
+     - small
+     - 1, 2, 3, 4
+     - as above
+
+
+``tb_acc`` drives each column with its skew and runs integer tiles with wraparound values, FP32 tiles with zeros, subnormals, infinities and NaN, single-row tiles, spacing of exactly L_ACC, spacing of D to D+3 cycles, mixed tiles, and aborts in mid-tile. Drains are offered with random delay and the scratchpad port drops ready at random. Every drained row is compared with the model, and at every done pulse every byte of the drain is compared with the scratchpad image. A write to a byte outside the current drain is an error. The checkers in ``dv/sva/acc.f`` are compiled in.
