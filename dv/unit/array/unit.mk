@@ -1,0 +1,30 @@
+# PE array and column reduction against integer and binary32 dot products, both builds
+
+UNIT_TESTS += test-array
+
+ARRAY_SEEDS_large := 1
+ARRAY_SEEDS_small := 1 2 3
+ARRAY_ROWS_large := 300
+ARRAY_ROWS_small := 3000
+ARRAY_SRC := rtl/jm_pkg.sv -f rtl/array/array.f -f rtl/colred/colred.f -f dv/sva/array.f \
+	dv/unit/pe/tb_lane_pkg.sv dv/unit/array/tb_array.sv
+
+.PHONY: test-array test-array-large test-array-small
+
+test-array: test-array-large test-array-small
+
+test-array-large test-array-small: test-array-%:
+	@mkdir -p $(BUILD_DIR)/unit-array-$*
+	@echo "test-array $*: build"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary -Wno-fatal --hierarchical --top-module tb_array \
+	  -GBUILD=$(build_value_$*) --Mdir $(BUILD_DIR)/unit-array-$* -o Vtb_array dv/unit/array/tb_array.vlt $(ARRAY_SRC) \
+	  > $(BUILD_DIR)/unit-array-$*/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD_DIR)/unit-array-$*/build.log; exit 1; }
+	@status=0; \
+	for seed in $(ARRAY_SEEDS_$*); do \
+	  echo "test-array $*: seed $$seed, $(ARRAY_ROWS_$*) rows"; \
+	  $(BUILD_DIR)/unit-array-$*/Vtb_array +verilator+seed+$$seed +rows=$(ARRAY_ROWS_$*) \
+	    > $(BUILD_DIR)/unit-array-$*/seed$$seed.log 2>&1 || status=1; \
+	  grep -E "^(ERROR|PASS|FAIL|  |%Error|\[)" $(BUILD_DIR)/unit-array-$*/seed$$seed.log | head -n 30; \
+	done; \
+	exit $$status

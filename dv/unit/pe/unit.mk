@@ -1,0 +1,27 @@
+# PE unit test against a lane model, both builds
+
+UNIT_TESTS += test-pe
+
+PE_SEEDS := 1 2 3
+PE_SRC := rtl/jm_pkg.sv rtl/array/jm_array_pkg.sv rtl/array/jm_pe_decode.sv \
+	rtl/array/jm_pe_decode_fp4.sv rtl/array/jm_prefix_add.sv rtl/array/jm_pe.sv dv/unit/pe/tb_lane_pkg.sv dv/unit/pe/tb_pe.sv
+
+.PHONY: test-pe test-pe-large test-pe-small
+
+test-pe: test-pe-large test-pe-small
+
+test-pe-large test-pe-small: test-pe-%:
+	@mkdir -p $(BUILD_DIR)/unit-pe-$*
+	@echo "test-pe $*: build"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary -Wno-fatal --top-module tb_pe \
+	  -GBUILD=$(build_value_$*) --Mdir $(BUILD_DIR)/unit-pe-$* -o Vtb_pe $(PE_SRC) \
+	  > $(BUILD_DIR)/unit-pe-$*/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD_DIR)/unit-pe-$*/build.log; exit 1; }
+	@status=0; \
+	for seed in $(PE_SEEDS); do \
+	  echo "test-pe $*: seed $$seed"; \
+	  $(BUILD_DIR)/unit-pe-$*/Vtb_pe +verilator+seed+$$seed \
+	    > $(BUILD_DIR)/unit-pe-$*/seed$$seed.log 2>&1 || status=1; \
+	  grep -E "^(ERROR|PASS|FAIL|  |%Error)" $(BUILD_DIR)/unit-pe-$*/seed$$seed.log | head -n 30; \
+	done; \
+	exit $$status
