@@ -28,10 +28,12 @@ VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique \
 
 UNIT_TESTS :=
 
-.PHONY: help lint elab test clean tools ci
+export PYTHON
+
+.PHONY: help lint elab test clean tools ci mutants
 
 help:
-	@echo "targets: lint elab test clean"
+	@echo "targets: ci lint elab test mutants test-<unit> test-top test-top-long clean"
 
 # tools must be present; a missing one fails the target
 tools:
@@ -57,12 +59,18 @@ elab-%: tools
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab yosys $*"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
-	  -p "read_slang -f syn/macros.f -f $(RTL_F) --top $(TOP) -G BUILD=$(build_param_$*)" \
-	  -s syn/elab_check.ys
+	  -p "read_slang -f syn/macros.f -f $(RTL_F) --top $(TOP) -G BUILD=$(build_param_$*); script syn/elab_check.ys"
 
 test: tools $(UNIT_TESTS) test-top
 
-ci: lint test elab
+MUTANT_UNITS ?= regs,cmd,axi,dma,seq,spad,feed,array,colred,acc,vpu
+MUTANT_JOBS ?= $(JOBS)
+
+# mutants of the units whose own tests pass, small build
+mutants: tools
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+
+ci: lint test elab mutants
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -2,10 +2,12 @@
 """Apply each mutant of the table to a copy of the tree and run its test."""
 
 import argparse
+import re
 import csv
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 COPIED = ["Makefile", "rtl", "dv", "syn", "sw"]
@@ -23,20 +25,43 @@ def apply(tree, row):
     return True
 
 
+BUILD_ERROR = re.compile(r"^%Error(-[A-Z0-9]+)?: \S+:\d+:\d+:|: error: |Error \d+ \(ignored\)$|^make.*No rule to make target", re.M)
+
+
 def run(tree, target, timeout, log):
-    with log.open("a") as handle:
+    with log.open("w") as handle:
         try:
-            result = subprocess.run(["make", "-C", str(tree), target], stdout=handle,
+            result = subprocess.run(["make", "-C", str(tree), "BUILDS=small", target], stdout=handle,
                                     stderr=subprocess.STDOUT, timeout=timeout)
         except subprocess.TimeoutExpired:
-            return None
-    return result.returncode
+            return "time-out (not a kill)"
+    if result.returncode == 0:
+        return "survived"
+    if BUILD_ERROR.search(log.read_text(errors="replace")):
+        return "no build"
+    return "killed"
+
+
+def mutant(row, timeout):
+    tree = Path("build/mutants") / f"m{row['id']}"
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for name in COPIED:
+        source = Path(name)
+        if source.is_dir():
+            shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("build"))
+        elif source.exists():
+            shutil.copy2(source, tree / name)
+    if not apply(tree, row):
+        return row, "line gone"
+    return row, run(tree, row["test"], timeout, tree / "mutant.log")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/table.csv")
     parser.add_argument("--units", default="", help="comma-separated units to run, empty for all")
+    parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
     args = parser.parse_args()
 
@@ -47,41 +72,13 @@ def main():
         print("no mutants selected")
         return 1
 
-    work = Path("build/mutants")
     failures = 0
-    print(f"{'id':>3} {'unit':8} {'test':16} result")
-    for row in rows:
-        tree = work / f"m{row['id']}"
-        shutil.rmtree(tree, ignore_errors=True)
-        tree.mkdir(parents=True)
-        for name in COPIED:
-            source = Path(name)
-            if source.is_dir():
-                shutil.copytree(source, tree / name)
-            elif source.exists():
-                shutil.copy2(source, tree / name)
-        log = tree / "mutant.log"
-
-        if not apply(tree, row):
-            result = "line gone"
-        else:
-            test = row["test"]
-            built = run(tree, test.replace("test-", "build-", 1), args.timeout, log)
-            if built is None:
-                result = "build time-out"
-            elif built != 0:
-                result = "no build"
-            else:
-                status = run(tree, test, args.timeout, log)
-                if status is None:
-                    result = "time-out (not a kill)"
-                elif status != 0:
-                    result = "killed"
-                else:
-                    result = "survived"
-        if result != "killed":
-            failures += 1
-        print(f"{row['id']:>3} {row['unit']:8} {row['test']:16} {result}", flush=True)
+    print(f"{'id':>3} {'unit':8} {'test':18} result", flush=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, result in pool.map(lambda row: mutant(row, args.timeout), rows):
+            if result != "killed":
+                failures += 1
+            print(f"{row['id']:>3} {row['unit']:8} {row['test']:18} {result}", flush=True)
 
     print(f"{len(rows) - failures} of {len(rows)} killed")
     return 1 if failures else 0

@@ -29,8 +29,7 @@ $(BUILD_DIR)/unit-acc-large/Vtb_acc $(BUILD_DIR)/unit-acc-small/Vtb_acc: \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
 .PHONY: test-acc
-test-acc: $(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add $(BUILD_DIR)/unit-acc-large/Vtb_acc \
-		$(BUILD_DIR)/unit-acc-small/Vtb_acc
+test-acc: $(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-acc-$(build)/Vtb_acc)
 	@status=0; \
 	$(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add > $(BUILD_DIR)/unit-acc-fp32/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-acc-fp32/run.log | head -n 30; \

@@ -11,7 +11,10 @@ ARRAY_SRC := rtl/jm_pkg.sv -f rtl/array/array.f -f rtl/colred/colred.f -f dv/sva
 
 .PHONY: test-array test-array-large test-array-small
 
-test-array: test-array-large test-array-small
+# the large array does not verilate within the memory of a flow machine, see known issues
+ARRAY_BUILDS ?= small
+
+test-array: $(foreach build,$(ARRAY_BUILDS),test-array-$(build))
 
 test-array-large test-array-small: test-array-%:
 	@mkdir -p $(BUILD_DIR)/unit-array-$*

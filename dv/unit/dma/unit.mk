@@ -19,7 +19,7 @@ $(BUILD_DIR)/unit-dma-%/Vtb_dma: $(DMA_UNIT_DEPS)
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 .PHONY: test-dma
-test-dma: $(BUILD_DIR)/unit-dma-large/Vtb_dma $(BUILD_DIR)/unit-dma-small/Vtb_dma
+test-dma: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-dma-$(build)/Vtb_dma)
 	@for build in $(BUILDS); do \
 	  for seed in $(DMA_UNIT_SEEDS); do \
 	    echo "test-dma $$build seed $$seed"; \
