@@ -1,0 +1,330 @@
+#include "jm_axi_mem.h"
+
+#include <cstdio>
+#include <cstring>
+
+namespace jm {
+
+namespace {
+
+constexpr uint32_t kMaxOutstandingReads = 64;
+constexpr uint32_t kMaxOutstandingWrites = 32;
+constexpr uint64_t kBurstLimit = 1024;
+constexpr uint64_t kPageLimit = 4096;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+}  // namespace
+
+AxiMem::AxiMem(uint32_t bus_bytes, uint64_t seed)
+    : bus_bytes_(bus_bytes), rng_(seed), reads_(16), b_queues_(16) {}
+
+std::string AxiMem::state() const {
+  std::string text = "memory: " + std::to_string(read_bursts) + " read and " +
+                     std::to_string(write_bursts) + " write bursts accepted, " +
+                     std::to_string(outstanding_reads) + " reads and " +
+                     std::to_string(outstanding_writes) + " writes outstanding, " +
+                     std::to_string(aw_queue_.size()) + " AW waiting for data, " +
+                     std::to_string(w_queue_.size()) + " W beats waiting";
+  if (!aw_queue_.empty())
+    text += ", oldest AW id " + hex(aw_queue_.front().id) + " addr " + hex(aw_queue_.front().addr) +
+            " beats " + std::to_string(aw_queue_.front().beats);
+  return text;
+}
+
+void AxiMem::reset() {
+  for (auto& queue : reads_) queue.clear();
+  for (auto& queue : b_queues_) queue.clear();
+  aw_queue_.clear();
+  w_queue_.clear();
+  r_held_ = false;
+  b_held_ = false;
+  outstanding_reads = 0;
+  outstanding_writes = 0;
+  prev_ar_pending_ = false;
+  prev_aw_pending_ = false;
+  prev_w_pending_ = false;
+}
+
+bool AxiMem::chance(double rate) {
+  return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < rate;
+}
+
+uint32_t AxiMem::latency() {
+  if (cfg.max_latency <= cfg.min_latency) return cfg.min_latency;
+  return std::uniform_int_distribution<uint32_t>(cfg.min_latency, cfg.max_latency)(rng_);
+}
+
+void AxiMem::violation(const std::string& text) {
+  if (violations.size() < 50) violations.push_back("cycle " + std::to_string(now_) + ": " + text);
+}
+
+uint64_t AxiMem::beat_addr(const Burst& burst, uint32_t beat) const {
+  if (beat == 0) return burst.addr;
+  return (burst.addr & ~uint64_t(burst.size - 1)) + uint64_t(beat) * burst.size;
+}
+
+uint64_t AxiMem::lane_mask(const Burst& burst, uint32_t beat) const {
+  uint64_t addr = beat_addr(burst, beat);
+  uint32_t lower = uint32_t(addr % bus_bytes_);
+  uint32_t upper = uint32_t((addr & ~uint64_t(burst.size - 1)) % bus_bytes_) + burst.size;
+  uint64_t mask = 0;
+  for (uint32_t lane = lower; lane < upper; lane++) mask |= 1ull << lane;
+  return mask;
+}
+
+bool AxiMem::range_error(uint8_t id, uint64_t low, uint64_t high, uint8_t* resp) const {
+  for (const auto& range : errors) {
+    if (range.id == id && low < range.high && high > range.low) {
+      *resp = range.resp;
+      return true;
+    }
+  }
+  return false;
+}
+
+bool AxiMem::check_burst(const char* channel, uint8_t id, uint64_t addr, uint8_t len, uint8_t size,
+                         uint8_t burst, uint8_t cache, uint8_t prot) {
+  std::string name = std::string(channel) + " id " + hex(id) + " addr " + hex(addr);
+  bool good = true;
+  if (burst != 1) {
+    violation(name + ": burst type " + std::to_string(burst) + ", only INCR is allowed");
+    good = false;
+  }
+  if (cache != 3 || prot != 0) {
+    violation(name + ": cache " + hex(cache) + " prot " + hex(prot) + ", expected 0x3 and 0x0");
+  }
+  uint64_t bytes = 1ull << size;
+  if (bytes > bus_bytes_) {
+    violation(name + ": size " + std::to_string(bytes) + " above the bus width");
+    good = false;
+  }
+  bool record_id = std::string(channel) == "AW" && id == kIdRecord;
+  if (!record_id && bytes != bus_bytes_)
+    violation(name + ": size " + std::to_string(bytes) + " is not the bus width");
+  uint64_t aligned = addr & ~(bytes - 1);
+  uint64_t total = uint64_t(len + 1) * bytes;
+  if (total > kBurstLimit) violation(name + ": burst of " + std::to_string(total) + " bytes");
+  if ((aligned + total - 1) / kPageLimit != addr / kPageLimit)
+    violation(name + ": burst of " + std::to_string(len + 1) + " beats crosses 4 KiB");
+  if (addr >> 48) violation(name + ": address beyond 48 bits");
+  return good;
+}
+
+void AxiMem::drive(AxiMasterIn& in) {
+  ready_ar_ = chance(cfg.arready_rate);
+  ready_aw_ = chance(cfg.awready_rate);
+  ready_w_ = chance(cfg.wready_rate);
+  in.arready = ready_ar_;
+  in.awready = ready_aw_;
+  in.wready = ready_w_;
+
+  if (!r_held_ && chance(cfg.rvalid_rate)) {
+    int pick = -1;
+    uint64_t oldest = ~0ull;
+    int ready_count = 0;
+    for (int id = 0; id < 16; id++) {
+      if (reads_[id].empty() || reads_[id].front().ready_cycle > now_) continue;
+      ready_count++;
+      if (cfg.reorder) {
+        if (std::uniform_int_distribution<int>(1, ready_count)(rng_) == 1) pick = id;
+      } else if (reads_[id].front().ready_cycle < oldest) {
+        oldest = reads_[id].front().ready_cycle;
+        pick = id;
+      }
+    }
+    if (pick >= 0) {
+      Burst& burst = reads_[pick].front();
+      uint64_t addr = beat_addr(burst, burst.beat);
+      uint64_t window = addr & ~uint64_t(burst.size - 1);
+      uint64_t bus_base = addr / bus_bytes_ * bus_bytes_;
+      uint8_t resp = kOkay;
+      if (burst.random_error) resp = cfg.random_error_resp;
+      range_error(burst.id, window, window + burst.size, &resp);
+      r_beat_.rid = burst.id;
+      r_beat_.rresp = resp;
+      r_beat_.rlast = burst.beat + 1 == burst.beats;
+      if (resp == kOkay) {
+        mem.read(bus_base, r_beat_.rdata, bus_bytes_);
+      } else {
+        std::memset(r_beat_.rdata, 0, sizeof r_beat_.rdata);
+        error_events.push_back(ErrorEvent{burst.id, burst.addr, window, resp});
+      }
+      r_id_ = uint8_t(pick);
+      r_held_ = true;
+    }
+  }
+  in.rvalid = r_held_;
+  in.rid = r_beat_.rid;
+  in.rresp = r_beat_.rresp;
+  in.rlast = r_beat_.rlast;
+  std::memcpy(in.rdata, r_beat_.rdata, sizeof in.rdata);
+
+  if (!b_held_ && chance(cfg.bvalid_rate)) {
+    int pick = -1;
+    int ready_count = 0;
+    uint64_t oldest = ~0ull;
+    for (int id = 0; id < 16; id++) {
+      if (b_queues_[id].empty() || b_queues_[id].front().ready_cycle > now_) continue;
+      ready_count++;
+      if (cfg.reorder) {
+        if (std::uniform_int_distribution<int>(1, ready_count)(rng_) == 1) pick = id;
+      } else if (b_queues_[id].front().ready_cycle < oldest) {
+        oldest = b_queues_[id].front().ready_cycle;
+        pick = id;
+      }
+    }
+    if (pick >= 0) {
+      b_resp_ = b_queues_[pick].front();
+      b_held_ = true;
+    }
+  }
+  in.bvalid = b_held_;
+  in.bid = b_resp_.id;
+  in.bresp = b_resp_.resp;
+}
+
+void AxiMem::check_stable(const AxiMasterOut& out) {
+  if (prev_ar_pending_) {
+    if (!out.arvalid)
+      violation("ARVALID dropped before ARREADY");
+    else if (out.araddr != prev_.araddr || out.arid != prev_.arid || out.arlen != prev_.arlen ||
+             out.arsize != prev_.arsize)
+      violation("AR payload changed while waiting for ARREADY");
+  }
+  if (prev_aw_pending_) {
+    if (!out.awvalid)
+      violation("AWVALID dropped before AWREADY");
+    else if (out.awaddr != prev_.awaddr || out.awid != prev_.awid || out.awlen != prev_.awlen ||
+             out.awsize != prev_.awsize)
+      violation("AW payload changed while waiting for AWREADY");
+  }
+  if (prev_w_pending_) {
+    if (!out.wvalid)
+      violation("WVALID dropped before WREADY");
+    else if (out.wstrb != prev_.wstrb || out.wlast != prev_.wlast ||
+             std::memcmp(out.wdata, prev_.wdata, bus_bytes_) != 0)
+      violation("W payload changed while waiting for WREADY");
+  }
+}
+
+void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycle) {
+  now_ = cycle;
+  check_stable(out);
+
+  if (out.arvalid && in.arready) {
+    check_burst("AR", out.arid, out.araddr, out.arlen, out.arsize, out.arburst, out.arcache,
+                out.arprot);
+    if (out.arid != kIdFetch && out.arid != kIdDmaRead)
+      violation("AR with unexpected id " + hex(out.arid));
+    Burst burst{out.arid, out.araddr, uint32_t(out.arlen) + 1, 1u << out.arsize,
+                now_ + latency(), 0, false};
+    if (out.arid == cfg.random_error_id) burst.random_error = chance(cfg.random_error_rate);
+    reads_[out.arid & 15].push_back(burst);
+    read_bursts++;
+    if (++outstanding_reads > kMaxOutstandingReads)
+      violation("more than 64 reads outstanding");
+    if (outstanding_reads > peak_reads) peak_reads = outstanding_reads;
+  }
+
+  if (in.rvalid && out.rready) {
+    auto& queue = reads_[r_id_];
+    if (!queue.empty()) {
+      Burst& burst = queue.front();
+      if (++burst.beat == burst.beats) {
+        queue.pop_front();
+        outstanding_reads--;
+      }
+    }
+    r_held_ = false;
+  }
+
+  if (out.awvalid && in.awready) {
+    check_burst("AW", out.awid, out.awaddr, out.awlen, out.awsize, out.awburst, out.awcache,
+                out.awprot);
+    if (out.awid != kIdRecord && out.awid != kIdDmaWrite)
+      violation("AW with unexpected id " + hex(out.awid));
+    Burst burst{out.awid, out.awaddr, uint32_t(out.awlen) + 1, 1u << out.awsize, 0, 0, false};
+    if (out.awid == cfg.random_error_id) burst.random_error = chance(cfg.random_error_rate);
+    aw_queue_.push_back(burst);
+    write_bursts++;
+    if (++outstanding_writes > kMaxOutstandingWrites)
+      violation("more than 32 writes outstanding");
+    if (outstanding_writes > peak_writes) peak_writes = outstanding_writes;
+  }
+
+  if (out.wvalid && in.wready) {
+    WriteBeat beat;
+    std::memcpy(beat.data, out.wdata, sizeof beat.data);
+    beat.strobe = out.wstrb;
+    beat.last = out.wlast;
+    w_queue_.push_back(beat);
+  }
+  finish_write(cycle);
+
+  if (in.bvalid && out.bready) {
+    auto& queue = b_queues_[b_resp_.id & 15];
+    if (!queue.empty()) queue.pop_front();
+    outstanding_writes--;
+    b_held_ = false;
+  }
+
+  prev_ = out;
+  prev_ar_pending_ = out.arvalid && !in.arready;
+  prev_aw_pending_ = out.awvalid && !in.awready;
+  prev_w_pending_ = out.wvalid && !in.wready;
+}
+
+void AxiMem::finish_write(uint64_t cycle) {
+  (void)cycle;
+  while (!aw_queue_.empty()) {
+    Burst& burst = aw_queue_.front();
+    // a beat flagged last ends the burst early, and the error is reported below
+    size_t have = 0;
+    bool early_last = false;
+    for (; have < w_queue_.size() && have < burst.beats; have++) {
+      if (w_queue_[have].last && have + 1 < burst.beats) {
+        early_last = true;
+        have++;
+        break;
+      }
+    }
+    if (!early_last && have < burst.beats) return;
+
+    std::string name = "W burst id " + hex(burst.id) + " addr " + hex(burst.addr);
+    if (early_last) violation(name + ": WLAST on beat " + std::to_string(have - 1));
+    else if (!w_queue_[burst.beats - 1].last) violation(name + ": no WLAST on the last beat");
+
+    uint8_t resp = burst.random_error ? cfg.random_error_resp : uint8_t(kOkay);
+    for (uint32_t beat = 0; beat < have; beat++) {
+      uint64_t addr = beat_addr(burst, beat);
+      uint64_t window = addr & ~uint64_t(burst.size - 1);
+      range_error(burst.id, window, window + burst.size, &resp);
+      uint64_t stray = w_queue_[beat].strobe & ~lane_mask(burst, beat);
+      if (stray) violation(name + ": WSTRB " + hex(w_queue_[beat].strobe) + " outside beat " +
+                           std::to_string(beat) + " lanes");
+    }
+    if (resp == kOkay) {
+      for (uint32_t beat = 0; beat < have; beat++) {
+        uint64_t bus_base = beat_addr(burst, beat) / bus_bytes_ * bus_bytes_;
+        for (uint32_t lane = 0; lane < bus_bytes_; lane++)
+          if (w_queue_[beat].strobe >> lane & 1) mem.write8(bus_base + lane, w_queue_[beat].data[lane]);
+      }
+    } else {
+      error_events.push_back(ErrorEvent{burst.id, burst.addr, burst.addr, resp});
+    }
+    if (burst.id == kIdRecord)
+      small_writes.push_back(WriteEvent{burst.id, burst.addr, uint8_t(burst.beats - 1),
+                                        uint8_t(__builtin_ctz(burst.size)), w_queue_[0].strobe,
+                                        resp});
+    b_queues_[burst.id & 15].push_back(Response{burst.id, resp, now_ + latency()});
+    w_queue_.erase(w_queue_.begin(), w_queue_.begin() + have);
+    aw_queue_.pop_front();
+  }
+}
+
+}  // namespace jm

@@ -1,0 +1,165 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "jm_model.h"
+#include "jm_sparse_mem.h"
+
+namespace jm {
+
+constexpr int kMaxBusBytes = 64;
+
+// master outputs sampled before the clock edge
+struct AxiMasterOut {
+  bool awvalid;
+  uint8_t awid;
+  uint64_t awaddr;
+  uint8_t awlen;
+  uint8_t awsize;
+  uint8_t awburst;
+  uint8_t awcache;
+  uint8_t awprot;
+  bool wvalid;
+  uint8_t wdata[kMaxBusBytes];
+  uint64_t wstrb;
+  bool wlast;
+  bool bready;
+  bool arvalid;
+  uint8_t arid;
+  uint64_t araddr;
+  uint8_t arlen;
+  uint8_t arsize;
+  uint8_t arburst;
+  uint8_t arcache;
+  uint8_t arprot;
+  bool rready;
+};
+
+// slave outputs driven for the coming clock edge
+struct AxiMasterIn {
+  bool awready;
+  bool wready;
+  bool arready;
+  bool bvalid;
+  uint8_t bid;
+  uint8_t bresp;
+  bool rvalid;
+  uint8_t rid;
+  uint8_t rdata[kMaxBusBytes];
+  uint8_t rresp;
+  bool rlast;
+};
+
+struct AxiMemCfg {
+  uint32_t min_latency = 1;
+  uint32_t max_latency = 20;
+  double arready_rate = 0.7;
+  double awready_rate = 0.7;
+  double wready_rate = 0.7;
+  double rvalid_rate = 0.8;
+  double bvalid_rate = 0.8;
+  bool reorder = true;
+  double random_error_rate = 0.0;
+  uint8_t random_error_id = 0xFF;
+  uint8_t random_error_resp = kSlverr;
+};
+
+struct ErrorEvent {
+  uint8_t id;
+  uint64_t burst_addr;
+  uint64_t beat_addr;
+  uint8_t resp;
+};
+
+struct WriteEvent {
+  uint8_t id;
+  uint64_t addr;
+  uint8_t len;
+  uint8_t size;
+  uint64_t first_strobe;
+  uint8_t resp;
+};
+
+class AxiMem {
+ public:
+  AxiMem(uint32_t bus_bytes, uint64_t seed);
+
+  void drive(AxiMasterIn& in);
+  void clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycle);
+  void reset();
+  std::string state() const;
+
+  SparseMem mem;
+  AxiMemCfg cfg;
+  std::vector<ErrRange> errors;
+  std::vector<std::string> violations;
+  std::vector<ErrorEvent> error_events;
+  std::vector<WriteEvent> small_writes;
+  uint64_t read_bursts = 0;
+  uint64_t write_bursts = 0;
+  uint32_t outstanding_reads = 0;
+  uint32_t outstanding_writes = 0;
+  uint32_t peak_reads = 0;
+  uint32_t peak_writes = 0;
+
+ private:
+  struct Burst {
+    uint8_t id;
+    uint64_t addr;
+    uint32_t beats;
+    uint32_t size;
+    uint64_t ready_cycle;
+    uint32_t beat;
+    bool random_error;
+  };
+  struct WriteBeat {
+    uint8_t data[kMaxBusBytes];
+    uint64_t strobe;
+    bool last;
+  };
+  struct Response {
+    uint8_t id;
+    uint8_t resp;
+    uint64_t ready_cycle;
+  };
+
+  uint64_t beat_addr(const Burst& burst, uint32_t beat) const;
+  uint64_t lane_mask(const Burst& burst, uint32_t beat) const;
+  bool range_error(uint8_t id, uint64_t low, uint64_t high, uint8_t* resp) const;
+  bool check_burst(const char* channel, uint8_t id, uint64_t addr, uint8_t len, uint8_t size,
+                   uint8_t burst, uint8_t cache, uint8_t prot);
+  void finish_write(uint64_t cycle);
+  void check_stable(const AxiMasterOut& out);
+  uint32_t latency();
+  bool chance(double rate);
+  void violation(const std::string& text);
+
+  uint32_t bus_bytes_;
+  std::mt19937_64 rng_;
+  uint64_t now_ = 0;
+
+  std::vector<std::deque<Burst>> reads_;
+  std::deque<Burst> aw_queue_;
+  std::deque<WriteBeat> w_queue_;
+  std::vector<std::deque<Response>> b_queues_;
+
+  bool r_held_ = false;
+  uint8_t r_id_ = 0;
+  AxiMasterIn r_beat_{};
+  bool b_held_ = false;
+  Response b_resp_{};
+
+  bool ready_ar_ = false;
+  bool ready_aw_ = false;
+  bool ready_w_ = false;
+  bool prev_ar_pending_ = false;
+  bool prev_aw_pending_ = false;
+  bool prev_w_pending_ = false;
+  AxiMasterOut prev_{};
+};
+
+}  // namespace jm

@@ -1,0 +1,139 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "jm_axi_mem.h"
+#include "jm_model.h"
+#include "jm_ring.h"
+
+class Vjm_mxu_top;
+class VerilatedContext;
+
+namespace jm {
+
+struct TestFailure : std::runtime_error {
+  explicit TestFailure(const std::string& text) : std::runtime_error(text) {}
+};
+
+struct TestOptions {
+  bool long_run = false;
+  std::string out_dir = ".";
+  bool continue_on_assert = false;
+};
+
+class Tb {
+ public:
+  Tb(int build, uint64_t seed, const std::string& name, const TestOptions& options);
+  ~Tb();
+
+  // clock and reset
+  void tick(uint64_t cycles = 1);
+  void reset(uint64_t cycles = 8);
+  void assert_reset();
+  void release_reset();
+
+  // register port
+  uint8_t axil_write(uint32_t offset, uint32_t value, uint8_t strobe = 0xF);
+  uint32_t axil_read(uint32_t offset, uint8_t* resp = nullptr);
+  void write_reg(uint32_t offset, uint32_t value, uint8_t strobe = 0xF);
+  uint32_t read_reg(uint32_t offset);
+  uint64_t read_counter(uint32_t low_offset);
+
+  // memory and ring
+  void mem_write(uint64_t addr, const void* data, uint64_t bytes);
+  void mem_random(uint64_t addr, uint64_t bytes);
+  void setup_ring(uint64_t ring_base, uint32_t log2_slots, uint64_t cq_base);
+  void put_cmd(uint32_t slot, const Cmd& cmd);
+  void submit(const std::vector<Cmd>& cmds);
+  void enable();
+  void add_error(uint64_t low, uint64_t high, uint8_t id, uint8_t resp);
+
+  // waits, each with its own cycle bound
+  void wait_idle(uint64_t max_cycles);
+  void wait_head(uint32_t head, uint64_t max_cycles);
+  void wait_status(uint32_t mask, uint32_t value, uint64_t max_cycles);
+  void wait_axi_quiet(uint64_t max_cycles);
+
+  // checks
+  void check(bool condition, const std::string& text);
+  [[noreturn]] void fatal(const std::string& text);
+  void run_model();
+  void compare_with_model();
+  void check_records(uint32_t first_slot, uint32_t count);
+  std::vector<Record> dut_records(uint32_t first_slot, uint32_t count);
+  void dump(const std::string& name, const void* data, uint64_t bytes);
+  void note(const std::string& text);
+  int errors() const { return errors_; }
+
+  const BuildCfg cfg;
+  const TestOptions options;
+  const std::string name;
+  const uint64_t seed;
+  Model model;
+  AxiMem axi;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  bool reset_asserted = true;
+  std::vector<std::string> ring_log;
+  bool irq_checked = true;
+  uint32_t slots = 2;
+
+  uint32_t random(uint32_t low, uint32_t high) {
+    return std::uniform_int_distribution<uint32_t>(low, high)(rng);
+  }
+
+ private:
+  void sample_master(AxiMasterOut& out);
+  void drive_master(const AxiMasterIn& in);
+  void check_reset_outputs();
+  void check_small_writes();
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vjm_mxu_top> top_;
+  int errors_ = 0;
+  uint64_t assertion_errors_ = 0;
+  uint64_t reset_release_cycle_ = 0;
+
+  // register port state
+  bool aw_valid_ = false;
+  bool w_valid_ = false;
+  bool b_ready_ = false;
+  bool ar_valid_ = false;
+  bool r_ready_ = false;
+  uint32_t aw_addr_ = 0;
+  uint32_t w_data_ = 0;
+  uint8_t w_strb_ = 0;
+  uint32_t ar_addr_ = 0;
+  bool aw_fire_ = false;
+  bool w_fire_ = false;
+  bool b_fire_ = false;
+  bool ar_fire_ = false;
+  bool r_fire_ = false;
+  uint8_t b_resp_ = 0;
+  uint8_t r_resp_ = 0;
+  uint32_t r_data_ = 0;
+};
+
+using TestFn = std::function<void(Tb&)>;
+struct TestEntry {
+  std::string name;
+  TestFn fn;
+};
+std::vector<TestEntry>& test_registry();
+struct TestRegistrar {
+  TestRegistrar(const char* name, TestFn fn) { test_registry().push_back({name, fn}); }
+};
+#define JM_TEST(name)                                         \
+  static void test_##name(jm::Tb& tb);                        \
+  static jm::TestRegistrar registrar_##name(#name, test_##name); \
+  static void test_##name(jm::Tb& tb)
+
+std::string hex(uint64_t value);
+
+}  // namespace jm

@@ -1,0 +1,705 @@
+#include "jm_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <sstream>
+
+namespace jm {
+
+namespace {
+
+uint64_t field(const uint8_t* bytes, int offset, int size) {
+  uint64_t value = 0;
+  for (int i = 0; i < size; i++) value |= uint64_t(bytes[offset + i]) << (8 * i);
+  return value;
+}
+
+bool any_set(const uint8_t* bytes, int first, int last) {
+  for (int i = first; i <= last; i++)
+    if (bytes[i] != 0) return true;
+  return false;
+}
+
+uint32_t merge(uint32_t old_value, uint32_t value, uint8_t strobe) {
+  uint32_t byte_mask = 0;
+  for (int i = 0; i < 4; i++)
+    if (strobe & (1 << i)) byte_mask |= 0xFFu << (8 * i);
+  return (old_value & ~byte_mask) | (value & byte_mask);
+}
+
+constexpr uint64_t kAddrLimit = 1ull << 48;
+
+struct DmaFields {
+  uint32_t row_bytes;
+  uint64_t mem_addr;
+  uint32_t spad_addr;
+  uint32_t count1;
+  uint32_t count2;
+  uint32_t mem_stride1;
+  uint32_t mem_stride2;
+  uint32_t spad_stride1;
+  uint32_t spad_stride2;
+};
+
+DmaFields dma_fields(const uint8_t* bytes) {
+  DmaFields f;
+  f.row_bytes = uint32_t(field(bytes, 4, 4));
+  f.mem_addr = field(bytes, 8, 8);
+  f.spad_addr = uint32_t(field(bytes, 16, 4));
+  f.count1 = uint32_t(field(bytes, 20, 2));
+  f.count2 = uint32_t(field(bytes, 22, 2));
+  f.mem_stride1 = uint32_t(field(bytes, 24, 4));
+  f.mem_stride2 = uint32_t(field(bytes, 28, 4));
+  f.spad_stride1 = uint32_t(field(bytes, 32, 4));
+  f.spad_stride2 = uint32_t(field(bytes, 36, 4));
+  return f;
+}
+
+struct MatmulFields {
+  uint8_t flags;
+  uint8_t a_fmt;
+  uint8_t b_fmt;
+  uint8_t out_fmt;
+  uint8_t output;
+  uint8_t function;
+  uint32_t m;
+  uint32_t n;
+  uint32_t k;
+  uint32_t batch;
+  uint64_t a_addr;
+  uint64_t b_addr;
+  uint64_t c_addr;
+  uint32_t a_stride;
+  uint32_t b_stride;
+  uint32_t c_stride;
+};
+
+MatmulFields matmul_fields(const uint8_t* bytes) {
+  MatmulFields f;
+  f.flags = bytes[1];
+  f.a_fmt = bytes[4] & 0xF;
+  f.b_fmt = bytes[4] >> 4;
+  f.output = bytes[5];
+  f.out_fmt = bytes[5] & 0xF;
+  f.function = bytes[6];
+  f.m = uint32_t(field(bytes, 8, 2)) + 1;
+  f.n = uint32_t(field(bytes, 10, 2)) + 1;
+  f.k = uint32_t(field(bytes, 12, 2)) + 1;
+  f.batch = uint32_t(field(bytes, 14, 2)) + 1;
+  f.a_addr = field(bytes, 16, 6);
+  f.b_addr = field(bytes, 22, 6);
+  f.c_addr = field(bytes, 28, 6);
+  f.a_stride = uint32_t(field(bytes, 34, 3));
+  f.b_stride = uint32_t(field(bytes, 37, 3));
+  f.c_stride = uint32_t(field(bytes, 40, 3));
+  return f;
+}
+
+const uint32_t kOutBytes[6] = {4, 4, 2, 1, 1, 1};
+
+}  // namespace
+
+BuildCfg BuildCfg::make(int build) {
+  if (build == 0) return BuildCfg{0, 64, 64, 16, 1u << 20, 64, 64};
+  return BuildCfg{1, 16, 16, 4, 1u << 18, 32, 16};
+}
+
+std::string cause_name(uint8_t cause) {
+  static const char* names[] = {"NONE",         "OPCODE",       "FIELD",         "RANGE",
+                                "READ_SLVERR",  "READ_DECERR",  "WRITE_SLVERR",  "WRITE_DECERR",
+                                "FETCH_SLVERR", "FETCH_DECERR", "RECORD_SLVERR", "RECORD_DECERR"};
+  if (cause < 12) return names[cause];
+  return "cause" + std::to_string(cause);
+}
+
+std::string status_name(uint8_t status) {
+  static const char* names[] = {"DONE", "FAILED", "CANCELLED", "ABORTED"};
+  if (status < 4) return names[status];
+  return "status" + std::to_string(status);
+}
+
+std::string decode_command(const uint8_t* bytes) {
+  char text[320];
+  uint16_t tag = uint16_t(field(bytes, 2, 2));
+  switch (bytes[0]) {
+    case kOpLoad:
+    case kOpStore: {
+      DmaFields f = dma_fields(bytes);
+      std::snprintf(text, sizeof text,
+                    "%s tag=%u flags=0x%x row_bytes=%u mem=0x%llx spad=0x%x count1=%u count2=%u "
+                    "mem_stride=%u,%u spad_stride=%u,%u",
+                    bytes[0] == kOpLoad ? "load" : "store", tag, bytes[1], f.row_bytes,
+                    (unsigned long long)f.mem_addr, f.spad_addr, f.count1, f.count2, f.mem_stride1,
+                    f.mem_stride2, f.spad_stride1, f.spad_stride2);
+      break;
+    }
+    case kOpMatmul: {
+      MatmulFields f = matmul_fields(bytes);
+      std::snprintf(text, sizeof text,
+                    "matmul tag=%u flags=0x%02x fmt=%u,%u out=0x%02x func=0x%02x M=%u N=%u K=%u "
+                    "batch=%u a=0x%llx/%u b=0x%llx/%u c=0x%llx/%u",
+                    tag, f.flags, f.a_fmt, f.b_fmt, f.output, f.function, f.m, f.n, f.k, f.batch,
+                    (unsigned long long)f.a_addr, f.a_stride, (unsigned long long)f.b_addr,
+                    f.b_stride, (unsigned long long)f.c_addr, f.c_stride);
+      break;
+    }
+    case kOpWait:
+    case kOpSignal:
+      std::snprintf(text, sizeof text, "%s tag=%u flags=0x%x sem=%u value=%u mem=0x%llx",
+                    bytes[0] == kOpWait ? "wait" : "signal", tag, bytes[1], bytes[4],
+                    uint32_t(field(bytes, 8, 4)), (unsigned long long)field(bytes, 16, 8));
+      break;
+    case kOpFence:
+      std::snprintf(text, sizeof text, "fence tag=%u", tag);
+      break;
+    case kOpInterrupt:
+      std::snprintf(text, sizeof text, "interrupt tag=%u vector=%u", tag, bytes[4]);
+      break;
+    case kOpPost:
+      std::snprintf(text, sizeof text, "post-process tag=%u flags=0x%x", tag, bytes[1]);
+      break;
+    default:
+      std::snprintf(text, sizeof text, "opcode %u tag=%u", bytes[0], tag);
+      break;
+  }
+  std::string result = text;
+  int nonzero_reserved = 0;
+  for (int i = 40; i < 64; i++) nonzero_reserved += bytes[i] != 0;
+  if (nonzero_reserved && bytes[0] != kOpMatmul) result += " (bytes 40-63 not zero)";
+  return result;
+}
+
+Model::Model(const BuildCfg& build_cfg)
+    : cfg(build_cfg),
+      spad(build_cfg.spad_bytes, 0),
+      spad_undefined(build_cfg.spad_bytes, 1) {}
+
+void Model::reset() {
+  ctrl_ = 0;
+  enable_ = false;
+  halted_ = false;
+  blocked_ = false;
+  ring_base_ = 0;
+  ring_size_ = 1;
+  head_ = 0;
+  tail_ = 0;
+  cq_base_ = 0;
+  retired_ = 0;
+  err_cause_ = 0;
+  err_index_ = 0;
+  err_addr_known_ = true;
+  int_status_ = 0;
+  int_enable_ = 0;
+  for (auto& sem : sem_) sem = 0;
+  std::fill(spad_undefined.begin(), spad_undefined.end(), 1);
+}
+
+bool Model::reg_defined(uint32_t offset) const {
+  if (offset & 3) return false;
+  if (offset <= reg::kStatus) return true;
+  if (offset >= reg::kRingBaseLo && offset <= reg::kIntEnable) return true;
+  if (offset >= reg::kCyclesLo && offset <= reg::kActiveHi) return true;
+  return offset >= reg::kSem0 && offset < reg::kSem0 + 64;
+}
+
+uint32_t Model::reg_read(uint32_t offset) const {
+  switch (offset) {
+    case reg::kId:
+      return 0x4A4D5855;
+    case reg::kVersion:
+      return 0x00010000;
+    case reg::kConfig0:
+      return cfg.config0();
+    case reg::kConfig1:
+      return cfg.config1();
+    case reg::kCtrl:
+      return enable_ ? reg::kCtrlEnable : 0;
+    case reg::kStatus:
+      return (blocked_ ? reg::kStatusBusy : 0) | (halted_ ? reg::kStatusHalted : 0);
+    case reg::kRingBaseLo:
+      return uint32_t(ring_base_) & ~0x3Fu;
+    case reg::kRingBaseHi:
+      return uint32_t(ring_base_ >> 32) & 0xFFFF;
+    case reg::kRingSize:
+      return ring_size_;
+    case reg::kRingHead:
+      return head_;
+    case reg::kRingTail:
+      return tail_;
+    case reg::kCqBaseLo:
+      return uint32_t(cq_base_) & ~0x7u;
+    case reg::kCqBaseHi:
+      return uint32_t(cq_base_ >> 32) & 0xFFFF;
+    case reg::kRetired:
+      return retired_;
+    case reg::kErrCause:
+      return err_cause_;
+    case reg::kErrIndex:
+      return err_index_;
+    case reg::kIntStatus:
+      return int_status_;
+    case reg::kIntEnable:
+      return int_enable_;
+    default:
+      break;
+  }
+  if (offset >= reg::kSem0 && offset < reg::kSem0 + 64) return sem_[(offset - reg::kSem0) / 4];
+  return 0;
+}
+
+uint8_t Model::reg_write(uint32_t offset, uint32_t value, uint8_t strobe) {
+  if (!reg_defined(offset)) return kSlverr;
+  bool disabled_only = offset == reg::kRingBaseLo || offset == reg::kRingBaseHi ||
+                       offset == reg::kRingSize || offset == reg::kCqBaseLo ||
+                       offset == reg::kCqBaseHi;
+  if (disabled_only && enable_) return kSlverr;
+  if (offset == reg::kRingHead && (enable_ || blocked_)) return kSlverr;
+
+  switch (offset) {
+    case reg::kCtrl: {
+      if (!(strobe & 1)) return kOkay;
+      bool was_enabled = enable_;
+      enable_ = value & reg::kCtrlEnable;
+      (void)was_enabled;
+      if (value & reg::kCtrlClearError) {
+        halted_ = false;
+        err_cause_ = 0;
+        err_index_ = 0;
+        err_addr_known_ = true;
+      }
+      if (value & reg::kCtrlAbort) abort();
+      return kOkay;
+    }
+    case reg::kRingBaseLo:
+      ring_base_ = (ring_base_ & ~0xFFFFFFFFull) | (merge(uint32_t(ring_base_), value, strobe) & ~0x3Fu);
+      return kOkay;
+    case reg::kRingBaseHi:
+      ring_base_ = (ring_base_ & 0xFFFFFFFFull) |
+                   (uint64_t(merge(uint32_t(ring_base_ >> 32), value, strobe) & 0xFFFF) << 32);
+      return kOkay;
+    case reg::kRingSize: {
+      uint32_t size = merge(ring_size_, value, strobe);
+      if (size < 1 || size > 16) return kSlverr;
+      ring_size_ = size;
+      head_ &= mask();
+      tail_ &= mask();
+      return kOkay;
+    }
+    case reg::kRingHead:
+      head_ = merge(head_, value, strobe) & 0xFFFF & mask();
+      return kOkay;
+    case reg::kRingTail:
+      tail_ = merge(tail_, value, strobe) & mask();
+      return kOkay;
+    case reg::kCqBaseLo:
+      cq_base_ = (cq_base_ & ~0xFFFFFFFFull) | (merge(uint32_t(cq_base_), value, strobe) & ~0x7u);
+      return kOkay;
+    case reg::kCqBaseHi:
+      cq_base_ = (cq_base_ & 0xFFFFFFFFull) |
+                 (uint64_t(merge(uint32_t(cq_base_ >> 32), value, strobe) & 0xFFFF) << 32);
+      return kOkay;
+    case reg::kIntStatus:
+      int_status_ &= ~merge(0, value, strobe);
+      return kOkay;
+    case reg::kIntEnable:
+      int_enable_ = merge(int_enable_, value, strobe) & 0x3FF;
+      return kOkay;
+    default:
+      break;
+  }
+  if (offset >= reg::kSem0 && offset < reg::kSem0 + 64) {
+    uint32_t& sem = sem_[(offset - reg::kSem0) / 4];
+    sem = merge(sem, value, strobe);
+    return kOkay;
+  }
+  // read-only register: the response is not specified
+  return 0xFF;
+}
+
+bool Model::error_hit(uint64_t addr, uint64_t bytes, uint8_t id, uint8_t* resp) const {
+  for (const auto& range : errors) {
+    if (range.id != id) continue;
+    if (addr < range.high && addr + bytes > range.low) {
+      *resp = range.resp;
+      return true;
+    }
+  }
+  return false;
+}
+
+void Model::latch_error(uint8_t cause, uint32_t index, bool addr_known) {
+  err_cause_ = cause;
+  err_index_ = index;
+  err_addr_known_ = addr_known;
+  halted_ = true;
+  int_status_ |= reg::kIntErrorHalt;
+}
+
+bool Model::write_record(uint32_t slot, uint16_t tag, uint8_t status, uint8_t cause) {
+  uint64_t addr = cq_base_ + 8ull * slot;
+  uint8_t resp = 0;
+  if (error_hit(addr, 8, kIdRecord, &resp)) {
+    latch_error(resp == kSlverr ? kCauseRecordSlverr : kCauseRecordDecerr, slot, false);
+    // younger commands may have run before the record failed, so their results are unknown
+    for (uint32_t younger = (slot + 1) & mask(); younger != tail_; younger = (younger + 1) & mask()) {
+      uint8_t bytes[64];
+      mem.read(ring_base_ + 64ull * younger, bytes, 64);
+      mark_destination_undefined(bytes);
+    }
+    return false;
+  }
+  uint8_t bytes[8] = {uint8_t(slot), uint8_t(slot >> 8), uint8_t(tag), uint8_t(tag >> 8),
+                      status,        cause,             0,            0};
+  mem.write(addr, bytes, 8);
+  records.push_back(Record{uint16_t(slot), tag, status, cause});
+  head_ = (slot + 1) & mask();
+  retired_++;
+  return true;
+}
+
+void Model::fail(uint32_t slot, uint16_t tag, uint8_t cause) {
+  bool axi_cause = cause >= kCauseReadSlverr;
+  uint32_t tail_at_error = tail_;
+  if (!write_record(slot, tag, kFailed, cause)) return;
+  for (uint32_t younger = (slot + 1) & mask(); younger != tail_at_error;
+       younger = (younger + 1) & mask()) {
+    uint8_t bytes[64];
+    mem.read(ring_base_ + 64ull * younger, bytes, 64);
+    mark_destination_undefined(bytes);
+    if (!write_record(younger, 0, kCancelled, 0)) return;
+  }
+  latch_error(cause, slot, !axi_cause);
+}
+
+void Model::abort() {
+  blocked_ = false;
+  while (head_ != tail_) {
+    uint8_t bytes[64];
+    mem.read(ring_base_ + 64ull * head_, bytes, 64);
+    mark_destination_undefined(bytes);
+    if (!write_record(head_, 0, kAborted, 0)) break;
+  }
+  int_status_ |= reg::kIntAbortDone;
+}
+
+void Model::fail_head(uint8_t cause) {
+  uint8_t bytes[64];
+  mem.read(ring_base_ + 64ull * head_, bytes, 64);
+  uint16_t tag = uint16_t(field(bytes, 2, 2));
+  mark_destination_undefined(bytes);
+  fail(head_, cause >= kCauseFetchSlverr && cause <= kCauseFetchDecerr ? 0 : tag, cause);
+}
+
+void Model::run() {
+  while (enable_ && !halted_ && head_ != tail_) {
+    if (retire_limit_ == 0) return;
+    uint32_t slot = head_;
+    uint64_t slot_addr = ring_base_ + 64ull * slot;
+    uint8_t bytes[64];
+    mem.read(slot_addr, bytes, 64);
+    uint16_t tag = uint16_t(field(bytes, 2, 2));
+
+    uint8_t resp = 0;
+    if (error_hit(slot_addr, 64, kIdFetch, &resp)) {
+      // the tag of a command that could not be fetched is taken as 0
+      fail(slot, 0, resp == kSlverr ? kCauseFetchSlverr : kCauseFetchDecerr);
+      return;
+    }
+
+    uint8_t cause = kCauseNone;
+    if (!execute(slot, bytes, &cause)) {
+      if (blocked_) return;
+      mark_destination_undefined(bytes);
+      fail(slot, tag, cause);
+      return;
+    }
+    if (!write_record(slot, tag, kDone, 0)) return;
+    if (retire_limit_ > 0) retire_limit_--;
+  }
+}
+
+uint8_t Model::check_dma(const uint8_t* bytes) const {
+  DmaFields f = dma_fields(bytes);
+  if (bytes[1] != 0 || any_set(bytes, 40, 63)) return kCauseField;
+  if (f.row_bytes < 1 || f.row_bytes > cfg.spad_bytes) return kCauseField;
+  if (f.mem_addr >= kAddrLimit) return kCauseField;
+  if (f.count1 < 1 || f.count2 < 1) return kCauseField;
+  if (f.spad_stride1 >= cfg.spad_bytes || f.spad_stride2 >= cfg.spad_bytes) return kCauseField;
+  uint64_t mem_end = f.mem_addr + uint64_t(f.count2 - 1) * f.mem_stride2 +
+                     uint64_t(f.count1 - 1) * f.mem_stride1 + f.row_bytes;
+  if (mem_end > kAddrLimit) return kCauseField;
+  uint64_t spad_end = uint64_t(f.spad_addr) + uint64_t(f.count2 - 1) * f.spad_stride2 +
+                      uint64_t(f.count1 - 1) * f.spad_stride1 + f.row_bytes;
+  if (spad_end > cfg.spad_bytes) return kCauseRange;
+  return kCauseNone;
+}
+
+uint8_t Model::check_matmul(const uint8_t* bytes) const {
+  MatmulFields f = matmul_fields(bytes);
+  if ((f.flags & 0x80) || (f.output & 0x80) || (f.function & 0xF0) || bytes[7] != 0)
+    return kCauseField;
+  if (f.a_fmt > 4 || f.b_fmt > 4 || f.out_fmt > 5) return kCauseField;
+
+  // what the design as built supports
+  if (f.flags != 0 || f.batch != 1 || f.a_fmt > 1 || f.b_fmt > 1 || f.out_fmt != 0 ||
+      (f.output & 0x60) || f.function != 0)
+    return kCauseField;
+
+  uint64_t line = cfg.line_bytes;
+  uint32_t c_row = f.n * kOutBytes[f.out_fmt];
+  if (f.a_addr % line || f.b_addr % line || f.c_addr % line) return kCauseField;
+  if (f.a_stride % line || f.b_stride % line || f.c_stride % line) return kCauseField;
+  if (f.a_stride < f.k || f.b_stride < f.n || f.c_stride < c_row) return kCauseField;
+
+  uint64_t a_end = f.a_addr + uint64_t(f.m - 1) * f.a_stride + f.k;
+  uint64_t b_end = f.b_addr + uint64_t(f.k - 1) * f.b_stride + f.n;
+  uint64_t c_end = f.c_addr + uint64_t(f.m - 1) * f.c_stride + c_row;
+  if (a_end > cfg.spad_bytes || b_end > cfg.spad_bytes || c_end > cfg.spad_bytes)
+    return kCauseRange;
+  return kCauseNone;
+}
+
+uint8_t Model::check_sync(const uint8_t* bytes) const {
+  uint8_t opcode = bytes[0];
+  if (opcode == kOpFence) return (bytes[1] || any_set(bytes, 4, 63)) ? kCauseField : kCauseNone;
+  if (opcode == kOpInterrupt)
+    return (bytes[1] || (bytes[4] & 0xF8) || any_set(bytes, 5, 63)) ? kCauseField : kCauseNone;
+
+  bool mem_write = opcode == kOpSignal && (bytes[1] & 1);
+  uint8_t legal_flags = opcode == kOpSignal ? 1 : 0;
+  if (bytes[1] & ~legal_flags) return kCauseField;
+  if ((bytes[4] & 0xF0) || any_set(bytes, 5, 7) || any_set(bytes, 12, 15) || any_set(bytes, 24, 63))
+    return kCauseField;
+  uint64_t addr = field(bytes, 16, 8);
+  if (mem_write) {
+    if ((addr & 3) || addr >= kAddrLimit) return kCauseField;
+  } else if (addr != 0) {
+    return kCauseField;
+  }
+  return kCauseNone;
+}
+
+bool Model::execute(uint32_t slot, const uint8_t* bytes, uint8_t* cause) {
+  (void)slot;
+  uint8_t opcode = bytes[0];
+  if (opcode < kOpLoad || opcode > kOpInterrupt) {
+    *cause = kCauseOpcode;
+    return false;
+  }
+  switch (opcode) {
+    case kOpLoad:
+    case kOpStore:
+      *cause = check_dma(bytes);
+      if (*cause) return false;
+      return opcode == kOpLoad ? exec_load(bytes, cause) : exec_store(bytes, cause);
+    case kOpMatmul:
+      *cause = check_matmul(bytes);
+      if (*cause) return false;
+      exec_matmul(bytes);
+      return true;
+    case kOpPost:
+      *cause = kCauseField;
+      return false;
+    default:
+      break;
+  }
+
+  *cause = check_sync(bytes);
+  if (*cause) return false;
+  uint32_t sem_index = bytes[4] & 0xF;
+  uint32_t value = uint32_t(field(bytes, 8, 4));
+  switch (opcode) {
+    case kOpWait:
+      blocked_ = sem_[sem_index] < value;
+      return !blocked_;
+    case kOpSignal:
+      if (bytes[1] & 1) {
+        uint64_t addr = field(bytes, 16, 8);
+        uint8_t resp = 0;
+        if (error_hit(addr, 4, kIdRecord, &resp)) {
+          *cause = resp == kSlverr ? kCauseWriteSlverr : kCauseWriteDecerr;
+          return false;
+        }
+        mem.write32(addr, value);
+      } else {
+        sem_[sem_index] += value;
+      }
+      return true;
+    case kOpFence:
+      return true;
+    case kOpInterrupt:
+      int_status_ |= 1u << (bytes[4] & 7);
+      return true;
+    default:
+      return false;
+  }
+}
+
+bool Model::exec_load(const uint8_t* bytes, uint8_t* cause) {
+  DmaFields f = dma_fields(bytes);
+  uint64_t bus = cfg.bus_bytes;
+  for (uint32_t i2 = 0; i2 < f.count2; i2++) {
+    for (uint32_t i1 = 0; i1 < f.count1; i1++) {
+      uint64_t src = f.mem_addr + uint64_t(i2) * f.mem_stride2 + uint64_t(i1) * f.mem_stride1;
+      uint64_t first = src / bus * bus;
+      uint64_t last = (src + f.row_bytes + bus - 1) / bus * bus;
+      uint8_t resp = 0;
+      if (error_hit(first, last - first, kIdDmaRead, &resp)) {
+        *cause = resp == kSlverr ? kCauseReadSlverr : kCauseReadDecerr;
+        return false;
+      }
+    }
+  }
+  std::vector<uint8_t> written(cfg.spad_bytes, 0);
+  for (uint32_t i2 = 0; i2 < f.count2; i2++) {
+    for (uint32_t i1 = 0; i1 < f.count1; i1++) {
+      uint64_t src = f.mem_addr + uint64_t(i2) * f.mem_stride2 + uint64_t(i1) * f.mem_stride1;
+      uint64_t dst = f.spad_addr + uint64_t(i2) * f.spad_stride2 + uint64_t(i1) * f.spad_stride1;
+      for (uint32_t b = 0; b < f.row_bytes; b++) {
+        spad[dst + b] = mem.read8(src + b);
+        spad_undefined[dst + b] = mem_undefined.read8(src + b) | written[dst + b];
+        written[dst + b] = 1;
+      }
+    }
+  }
+  return true;
+}
+
+bool Model::exec_store(const uint8_t* bytes, uint8_t* cause) {
+  DmaFields f = dma_fields(bytes);
+  for (uint32_t i2 = 0; i2 < f.count2; i2++) {
+    for (uint32_t i1 = 0; i1 < f.count1; i1++) {
+      uint64_t dst = f.mem_addr + uint64_t(i2) * f.mem_stride2 + uint64_t(i1) * f.mem_stride1;
+      uint8_t resp = 0;
+      if (error_hit(dst, f.row_bytes, kIdDmaWrite, &resp)) {
+        *cause = resp == kSlverr ? kCauseWriteSlverr : kCauseWriteDecerr;
+        return false;
+      }
+    }
+  }
+  SparseMem written;
+  for (uint32_t i2 = 0; i2 < f.count2; i2++) {
+    for (uint32_t i1 = 0; i1 < f.count1; i1++) {
+      uint64_t dst = f.mem_addr + uint64_t(i2) * f.mem_stride2 + uint64_t(i1) * f.mem_stride1;
+      uint64_t src = f.spad_addr + uint64_t(i2) * f.spad_stride2 + uint64_t(i1) * f.spad_stride1;
+      for (uint32_t b = 0; b < f.row_bytes; b++) {
+        mem.write8(dst + b, spad[src + b]);
+        mem_undefined.write8(dst + b, spad_undefined[src + b] | written.read8(dst + b));
+        written.write8(dst + b, 1);
+      }
+    }
+  }
+  return true;
+}
+
+void Model::exec_matmul(const uint8_t* bytes) {
+  MatmulFields f = matmul_fields(bytes);
+  bool a_signed = f.a_fmt == 0;
+  bool b_signed = f.b_fmt == 0;
+  bool undefined = false;
+
+  std::vector<int32_t> a(size_t(f.m) * f.k);
+  std::vector<int32_t> b(size_t(f.k) * f.n);
+  for (uint32_t m = 0; m < f.m; m++) {
+    for (uint32_t k = 0; k < f.k; k++) {
+      uint64_t addr = f.a_addr + uint64_t(m) * f.a_stride + k;
+      uint8_t raw = spad[addr];
+      undefined |= spad_undefined[addr] != 0;
+      a[size_t(m) * f.k + k] = a_signed ? int32_t(int8_t(raw)) : int32_t(raw);
+    }
+  }
+  for (uint32_t k = 0; k < f.k; k++) {
+    for (uint32_t n = 0; n < f.n; n++) {
+      uint64_t addr = f.b_addr + uint64_t(k) * f.b_stride + n;
+      uint8_t raw = spad[addr];
+      undefined |= spad_undefined[addr] != 0;
+      b[size_t(k) * f.n + n] = b_signed ? int32_t(int8_t(raw)) : int32_t(raw);
+    }
+  }
+
+  std::vector<uint32_t> c(size_t(f.m) * f.n, 0);
+  for (uint32_t m = 0; m < f.m; m++) {
+    uint32_t* c_row = &c[size_t(m) * f.n];
+    for (uint32_t k = 0; k < f.k; k++) {
+      int32_t a_value = a[size_t(m) * f.k + k];
+      if (a_value == 0) continue;
+      const int32_t* b_row = &b[size_t(k) * f.n];
+      for (uint32_t n = 0; n < f.n; n++) c_row[n] += uint32_t(a_value * b_row[n]);
+    }
+  }
+
+  for (uint32_t m = 0; m < f.m; m++) {
+    for (uint32_t n = 0; n < f.n; n++) {
+      uint64_t addr = f.c_addr + uint64_t(m) * f.c_stride + 4ull * n;
+      uint32_t value = c[size_t(m) * f.n + n];
+      for (int i = 0; i < 4; i++) {
+        spad[addr + i] = uint8_t(value >> (8 * i));
+        spad_undefined[addr + i] = undefined;
+      }
+    }
+  }
+
+  matmuls++;
+  uint64_t passes = (f.k + cfg.rows - 1) / cfg.rows;
+  uint64_t n_tiles = (f.n + cfg.cols - 1) / cfg.cols;
+  active_rows += uint64_t(f.m) * passes * n_tiles;
+}
+
+void Model::mark_destination_undefined(const uint8_t* bytes) {
+  uint8_t opcode = bytes[0];
+  if (opcode == kOpLoad || opcode == kOpStore) {
+    if (check_dma(bytes) != kCauseNone) return;
+    DmaFields f = dma_fields(bytes);
+    for (uint32_t i2 = 0; i2 < f.count2; i2++) {
+      for (uint32_t i1 = 0; i1 < f.count1; i1++) {
+        if (opcode == kOpLoad) {
+          uint64_t dst = f.spad_addr + uint64_t(i2) * f.spad_stride2 + uint64_t(i1) * f.spad_stride1;
+          std::fill_n(spad_undefined.begin() + dst, f.row_bytes, 1);
+        } else {
+          uint64_t dst = f.mem_addr + uint64_t(i2) * f.mem_stride2 + uint64_t(i1) * f.mem_stride1;
+          mem_undefined.fill(dst, 1, f.row_bytes);
+        }
+      }
+    }
+  } else if (opcode == kOpMatmul) {
+    MatmulFields f = matmul_fields(bytes);
+    uint32_t row = f.n * kOutBytes[f.out_fmt < 6 ? f.out_fmt : 0];
+    if (f.flags & 0x04) {
+      for (uint32_t m = 0; m < f.m; m++)
+        mem_undefined.fill(f.c_addr + uint64_t(m) * f.c_stride, 1, row);
+      return;
+    }
+    // a C range outside the scratchpad can only be a RANGE failure, which writes nothing
+    for (uint32_t m = 0; m < f.m; m++) {
+      uint64_t dst = f.c_addr + uint64_t(m) * f.c_stride;
+      if (dst + row > cfg.spad_bytes) break;
+      std::fill_n(spad_undefined.begin() + dst, row, 1);
+    }
+  } else if (opcode == kOpSignal && (bytes[1] & 1)) {
+    mem_undefined.fill(field(bytes, 16, 8), 1, 4);
+  }
+}
+
+std::vector<MemDiff> compare_mem(const SparseMem& expected, const SparseMem& actual,
+                                 const SparseMem& undefined, size_t limit) {
+  std::vector<MemDiff> diffs;
+  std::vector<uint64_t> pages;
+  for (const auto& entry : expected.pages()) pages.push_back(entry.first);
+  for (const auto& entry : actual.pages()) pages.push_back(entry.first);
+  std::sort(pages.begin(), pages.end());
+  pages.erase(std::unique(pages.begin(), pages.end()), pages.end());
+  for (uint64_t page : pages) {
+    uint64_t base = page * SparseMem::kPageBytes;
+    for (uint64_t i = 0; i < SparseMem::kPageBytes; i++) {
+      uint8_t want = expected.read8(base + i);
+      uint8_t got = actual.read8(base + i);
+      if (want != got && !undefined.read8(base + i)) {
+        diffs.push_back(MemDiff{base + i, want, got});
+        if (diffs.size() >= limit) return diffs;
+      }
+    }
+  }
+  return diffs;
+}
+
+}  // namespace jm

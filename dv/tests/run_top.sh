@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# usage: run_top.sh <large|small> <build folder> <test list> <known failures> [--long]
+set -u
+
+build=$1
+folder=$2
+list=$3
+known=$4
+shift 4
+extra=("$@")
+limit=${JM_TEST_TIMEOUT:-3600}
+
+results=$folder/results.txt
+dumps=$folder/dumps
+rm -rf "$dumps"
+mkdir -p "$dumps" "$folder/logs"
+: > "$results"
+
+known_reason() {
+  awk -v test="$1" -v build="$build" \
+    '$1 == test && ($2 == build || $2 == "*") { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' "$known"
+}
+
+failed=0
+while read -r test seed; do
+  [[ -z "$test" || "$test" == \#* ]] && continue
+  log=$folder/logs/$test.log
+  timeout "$limit" "$folder/jm_top_tb" --test "$test" --seed "$seed" --out "$dumps" "${extra[@]}" > "$log" 2>&1
+  code=$?
+  line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
+  if [[ $code -eq 124 ]]; then
+    line="FAIL $test build=$build seed=$seed wall-clock limit of $limit s"
+  elif [[ -z "$line" ]]; then
+    line="FAIL $test build=$build seed=$seed exit code $code without a result line"
+  fi
+  reason=$(known_reason "$test")
+  if [[ "$line" == FAIL* && -n "$reason" ]]; then
+    line="KNOWN $line ($reason)"
+  elif [[ "$line" == FAIL* ]]; then
+    failed=1
+    grep -E 'ERROR|FATAL|AXI:' "$log" | head -8
+  fi
+  echo "$line" | tee -a "$results"
+done < "$list"
+
+if compgen -G "$dumps/*.meta" > /dev/null; then
+  ${PYTHON:-python3} dv/py/gemm_check.py "$dumps" | tee -a "$results" || failed=1
+fi
+
+echo "top $build: $(grep -c '^PASS' "$results") passed, $(grep -c '^FAIL' "$results") failed, $(grep -c '^KNOWN' "$results") known failures"
+exit $failed
