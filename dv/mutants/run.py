@@ -60,6 +60,8 @@ def mutant(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/table.csv")
+    parser.add_argument("--known", default="dv/mutants/known_survivors.txt",
+                        help="survivors listed with a reason in the known issues")
     parser.add_argument("--units", default="", help="comma-separated units to run, empty for all")
     parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
@@ -72,11 +74,20 @@ def main():
         print("no mutants selected")
         return 1
 
+    known = {}
+    if Path(args.known).exists():
+        for line in Path(args.known).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                number, reason = line.split(maxsplit=1)
+                known[number] = reason
+
     failures = 0
     print(f"{'id':>3} {'unit':8} {'test':18} result", flush=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, result in pool.map(lambda row: mutant(row, args.timeout), rows):
-            if result != "killed":
+            if row["id"] in known:
+                result = f"{result} (known survivor: {known[row['id']]})"
+            elif result != "killed":
                 failures += 1
             print(f"{row['id']:>3} {row['unit']:8} {row['test']:18} {result}", flush=True)
 

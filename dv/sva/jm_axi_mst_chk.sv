@@ -51,9 +51,17 @@ module jm_axi_mst_chk
   endfunction
 
   // outputs quiet in reset
-  assert property (@(posedge clk) !rst_n |-> !m_axi_rready && !m_axi_bready)
+  // a simulation starts with reset low and unknown flops, so the reset
+  // checks begin at the second clock edge, once reset has been applied
+  bit started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) started_q && !rst_n |-> !m_axi_rready && !m_axi_bready)
   else $error("ready asserted in reset");
-  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid)
+  assert property (@(posedge clk) started_q && !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid)
   else $error("valid asserted in reset");
 
   // valid held and payload stable until ready

@@ -20,8 +20,16 @@ module jm_regs_chk
     input logic                   regs_top_irq
 );
 
+  // a simulation starts with reset low and unknown flops, so the reset
+  // checks begin at the second clock edge, once reset has been applied
+  bit started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
   // nothing accepted in reset
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+  assert property (@(posedge clk) started_q && !rst_n |-> !s_axil_awready && !s_axil_wready &&
       !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !regs_top_irq)
   else $error("register port active in reset");
 

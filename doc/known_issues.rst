@@ -1,0 +1,141 @@
+Known issues
+============
+
+This list holds every feature that is specified but not built, every test
+that fails, every check that is skipped, and every target that is missed.
+Each entry gives its reason.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - State
+   * - Region scoreboard (``jm_sb``)
+     - Not built. The command processor dispatches a load, store or matmul
+       only when no other one is in flight, which keeps the ordering rules
+       of the specification but runs the DMA and the array one command at a
+       time.
+   * - Matmul with operands in memory, batching, transposes, block scales
+     - Not built. The sequencer's DMA queue exists but is never used.
+       Decode fails such matmuls with cause FIELD.
+   * - FP8 and FP4 matmul at the top level
+     - The PE, array and column reduction handle every format and pass
+       their unit tests on the small build, and the accumulator has its
+       FP32 adder chain, but decode fails FP matmuls with cause FIELD
+       until the feeder loads FP weight tiles, block scales and the small
+       build's split mode.
+   * - Output conversion, channel scale and bias, special-function unit
+     - Not built. Only raw INT32 output is accepted.
+   * - Post-process command
+     - Not built. Decode fails it with cause FIELD.
+   * - make coverage, formal, synth, pnr, perf, model
+     - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
+       proof (``make formal-spad``) that is outside CI.
+
+Limits of what is built
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Reason
+   * - Completion records are written one at a time, one AXI round trip
+       per retired command.
+     - A second record in flight could land after a failed one, and a
+       resume at RING_HEAD would then give that command a second record.
+   * - Decode accepts at most one command every two cycles.
+     - A decode stage moves only into an empty stage, which keeps the
+       ready path from dispatch short.
+   * - Matmul staging-region checks are not made, and scale and vector
+       extents ignore the batch count.
+     - They matter only for features that decode fails today.
+   * - The accumulator's drain relies on the register-file macro holding
+       its read data until the next read.
+     - The team's model of fakeregfile_128x64 holds it. This must be
+       confirmed against the macro's Liberty timing before sign-off.
+   * - The feeder must keep three spacing rules for small-build FP8 split
+       rows, which ``jm_pe_array_chk`` asserts.
+     - The split mode uses a shorter weight skew for columns 8 to 15. The
+       feeder does not generate FP8 rows yet.
+
+Timing
+------
+
+No synthesis or timing run of the whole design has been made. Unit-level
+Yosys runs to ASAP7 at the slow corner without wire load gave these
+figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Figure
+     - Target
+   * - PE, weight register through stage one
+     - 1.77 ns
+     - 2.08 ns
+   * - Column reduction stage 6 (clamp, 70-bit right shift, sticky)
+     - 2.31 ns, missed
+     - 2.08 ns
+   * - Scratchpad register to register
+     - 0.88 ns
+     - 2.08 ns
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - State
+   * - Large-build array unit test (``make test-array-large``)
+     - Not completed. A flat Verilator build of the 64 x 64 array runs out
+       of memory, and the hierarchical build had not finished after 24
+       minutes. The large build's four-block FP8 and FP4 reduction is
+       therefore not simulated. It is outside CI.
+   * - Large-build top-level tests (``make test-top-large``)
+     - Not run. A flat Verilator build of the large top level was killed
+       for memory at 12 GB after 30 minutes, and a hierarchical build
+       with the PE column as a separate block likewise. CI runs the
+       top-level tests on the small build only. The large build is covered
+       by lint, elaboration and the unit testbenches except the array.
+   * - INT8 sums at K = 65,536
+     - Not run. B in the scratchpad takes one line per K row, so the
+       largest K that fits is 7,936 on the small build. The u8 x u8 test
+       reaches sums of about 2^29. Operands in memory are needed for the
+       full K.
+   * - Surviving mutants
+     - Seven of the 30 mutants in ``dv/mutants/table.csv`` survive their
+       targets. They are listed with their reasons in
+       ``dv/mutants/known_survivors.txt``, reported by ``make mutants``
+       and kept out of its pass or fail.
+   * - Round-robin order among the scratchpad's non-feeder ports
+     - Only the wait bound is checked, not the order itself.
+   * - Store done after the last write response, descriptors with a zero
+       count or length
+     - Correct by construction in the DMA, not tested.
+   * - Subnormal block sums
+     - Only 20 to 30 per seed occur in the array test, so subnormal
+       rounding is lightly exercised end to end.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - State
+   * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
+       scratchpad, small build
+     - Cannot be met as written. The 256 KiB scratchpad cannot hold the
+       512 KiB of operands.
+   * - 90% in scratchpad (large) and 80% from memory (both builds)
+     - Not measured, ``make perf`` is not built.
+   * - 2 ULP and 1 ULP special functions
+     - Not measured, the special-function unit is not built.
