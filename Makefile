@@ -22,6 +22,11 @@ build_param_small := jm_pkg::JM_BUILD_SMALL
 build_value_large := 0
 build_value_small := 1
 
+# the large build is checked module by module, because flattening it takes
+# more memory than a flow machine has, the small build also flattened
+elab_script_large := syn/elab_check.ys
+elab_script_small := syn/elab_flat.ys
+
 VERILATOR_WARN := -Wall
 VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique \
 	-CFLAGS -O1 -CFLAGS -std=c++17 --output-split 20000 -j $(JOBS)
@@ -59,7 +64,7 @@ elab-%: tools
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab yosys $*"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
-	  -p "read_slang -f syn/macros.f -f $(RTL_F) --top $(TOP) -G BUILD=$(build_param_$*); script syn/elab_check.ys"
+	  -p "read_slang -f syn/macros.f -f $(RTL_F) --top $(TOP) -G BUILD=$(build_param_$*); script $(elab_script_$*)"
 
 test: tools $(UNIT_TESTS) test-top
 

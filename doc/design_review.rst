@@ -49,8 +49,9 @@ The state of every test is in ``dv/tests/README.rst``.
        blocked semaphore wait is released, the array empties, every
        outstanding AXI transfer drains, then younger commands retire as
        CANCELLED.
-     - top-level error-injection tests on load reads, store writes,
-       fetches, records and signal writes; abort with bursts outstanding
+     - top-level ``err_load_read``, ``err_store_write``, ``err_fetch``,
+       ``err_record``, ``err_signal_write``, ``err_random_reads``,
+       ``abort_dma`` (small build); DMA unit test error phases
    * - DR-4
      - high
      - SLVERR on the write of command 7's record gives command 7 a second
@@ -59,8 +60,8 @@ The state of every test is in ``dv/tests/README.rst``.
      - Record errors have their own causes. RETIRED advances only on OKAY,
        no record is written after a failed one, and the slot of the first
        command without a record is latched.
-     - top-level record-error tests checking at most one record per
-       command
+     - top-level ``err_record`` (small build); ``make test-ctrl`` record
+       error with resume
    * - DR-5
      - high
      - Matmul E4M3 x E4M3 followed by E5M2 x E4M3 while rows of the first
@@ -70,8 +71,9 @@ The state of every test is in ``dv/tests/README.rst``.
        each row and sets the mode in the PEs, reduction and accumulator.
        The drain waits for the last-row marker at the last column's write
        port.
-     - accumulator unit test (M = 1, drain ordering); top-level M = 1
-       GEMMs; back-to-back format pairs planned with FP support
+     - ``make test-acc`` (M = 1, drain after the last column);
+       ``make test-pe`` (formats switching row by row); top-level GEMMs
+       with M = 1 (small build); back-to-back FP matmuls planned
    * - DR-6
      - medium
      - tanh(2^-40) returns 0 from fixed-point CORDIC, tanh(-0) returns +0,
@@ -86,8 +88,9 @@ The state of every test is in ``dv/tests/README.rst``.
        reads as -33,488,896, so saturating INT8 output gives -128.
      - The signedness travels with the accumulator, and unsigned sums
        convert as unsigned.
-     - top-level u8 x u8 GEMM with sums near 2^32 (raw INT32 now; INT8
-       and FP32 outputs planned)
+     - ``gemm_u8_u8_max_k`` at the largest K the scratchpad holds
+       (sums near 2^29, raw INT32); K = 65,536 and INT8 and FP32 outputs
+       planned
    * - DR-8
      - critical
      - Large build, FP8, M = N = 512, K = 128: a tile computes in 1,024
@@ -95,8 +98,8 @@ The state of every test is in ``dv/tests/README.rst``.
        overwrites rows before they are drained.
      - Each accumulator half has an ownership flag taken by the sequencer
        and released by the drain. Tile time is max(passes x M, M x C / L).
-     - accumulator unit test (ownership); planned: short-K GEMMs with large
-       M and N on both builds
+     - ``make test-acc`` (ownership, drain backpressure); top-level
+       ``gemm_chain`` (small build); short-K FP GEMMs planned
    * - DR-9
      - high
      - Transposed A. One row FIFO of the skew runs empty for a cycle
@@ -105,8 +108,8 @@ The state of every test is in ``dv/tests/README.rst``.
      - A row is launched only when all its elements and scales are
        present, decided once per row, and fixed delay lines give the skew.
        Transposed A is gathered a block at a time into a double buffer.
-     - feeder unit test (row launch under scratchpad contention);
-       planned: transposed GEMMs under contention
+     - ``make test-feed`` (row launch under 30% to 80% scratchpad
+       refusal); transposed GEMMs planned
    * - DR-10
      - medium
      - 512 cubed INT8 with C stored to memory: the last tile's store waits
@@ -148,8 +151,8 @@ The state of every test is in ``dv/tests/README.rst``.
        keep serving older commands until they retire, then drain and
        halt. Abort alone stops everything at once. One engine command at a
        time, as built now, meets this trivially.
-     - top-level error tests with an older command in flight; planned with
-       the scoreboard: concurrent older matmul
+     - top-level ``err_younger_during_matmul`` (small build); a
+       concurrent older matmul planned with the scoreboard
    * - DR-15
      - medium
      - Large build, FP4 with scales, M = 2, K = 32. A pass covers four
@@ -158,7 +161,8 @@ The state of every test is in ``dv/tests/README.rst``.
      - Blocks that start at or past K take scale 127 on both operands in
        the feeder, and stored scale bytes past a row's last block are
        never used.
-     - planned with FP support: 0xFF placed after each scale row
+     - rule in the specification; test planned with FP support (0xFF
+       placed after each scale row)
    * - DR-16
      - medium
      - Command 0 stores scratchpad X to memory P, command 1 loads P into a
@@ -169,8 +173,8 @@ The state of every test is in ``dv/tests/README.rst``.
        intervening fence, signal or interrupt command, and stores and
        matmuls retire only after their last write response. The model
        and the random tests follow this rule.
-     - top-level random rings (a fence separates dependent memory
-       accesses)
+     - top-level ``order_fence``, ``random_ring``,
+       ``random_ring_slow_memory`` (small build)
    * - DR-17
      - high
      - rst_n is pulsed on one engine while the interconnect keeps running
@@ -179,7 +183,8 @@ The state of every test is in ``dv/tests/README.rst``.
        old burst from the next one.
      - rst_n must reset the attached AXI port too. An engine-only reset is
        allowed only after an abort has drained every transfer.
-     - top-level reset in mid-traffic with the memory model reset alike
+     - top-level ``reset_mid_traffic`` and ``reg_first_cycle_access``
+       (small build)
    * - DR-18
      - high
      - Abort in pass 3 of 8 of a tile. The last-row marker never enters
@@ -188,5 +193,5 @@ The state of every test is in ``dv/tests/README.rst``.
      - On abort or error drain, once the accumulator pipeline is empty,
        pending drains are cancelled and both halves released before idle
        is reported.
-     - accumulator unit test (abort in mid-tile); top-level abort during
-       a matmul followed by two more matmuls
+     - ``make test-acc`` (six mid-tile aborts); top-level
+       ``abort_matmul`` (small build)

@@ -1,0 +1,4 @@
+script syn/elab_check.ys
+flatten
+opt_clean
+check -assert
