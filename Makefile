@@ -26,6 +26,8 @@ build_value_small := 1
 # more memory than a flow machine has, the small build also flattened
 elab_script_large := syn/elab_check.ys
 elab_script_small := syn/elab_flat.ys
+elab_read_large := --keep-hierarchy
+elab_read_small :=
 
 VERILATOR_WARN := -Wall
 VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique \
@@ -64,7 +66,7 @@ elab-%: tools
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab yosys $*"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
-	  -p "read_slang -f syn/macros.f -f $(RTL_F) --top $(TOP) -G BUILD=$(build_param_$*); script $(elab_script_$*)"
+	  -p "read_slang $(elab_read_$*) -f syn/macros.f -f $(RTL_F) --top $(TOP) -G BUILD=$(build_param_$*); script $(elab_script_$*)"
 
 test: tools $(UNIT_TESTS) test-top
 
