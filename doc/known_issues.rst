@@ -110,7 +110,7 @@ Verification
        reaches sums of about 2^29. Operands in memory are needed for the
        full K.
    * - Surviving mutants
-     - Seven of the 30 mutants in ``dv/mutants/table.csv`` survive their
+     - Six of the 30 mutants in ``dv/mutants/table.csv`` survive their
        targets. They are listed with their reasons in
        ``dv/mutants/known_survivors.txt``, reported by ``make mutants``
        and kept out of its pass or fail.

@@ -32,29 +32,50 @@ module jm_ctrl_tb_dma
 );
 
   localparam int unsigned STRB_W = jm_axi_data_bits(BUILD) / 8;
+  localparam int unsigned BURST_BEATS_MAX = 4;
 
   typedef enum int {
     S_IDLE,
-    S_ADDR,
-    S_DATA,
-    S_RESP,
+    S_MOVE,
     S_WAIT
   } state_e;
 
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned beats;
+  } burst_t;
+
   state_e state;
   jm_dma_desc_t job;
-  int unsigned beats;
-  int unsigned count;
+  burst_t bursts[$];
+  int unsigned issued;
+  int unsigned w_burst;
+  int unsigned w_beat;
+  int unsigned finished;
+  int unsigned r_beat;
   int unsigned delay;
   bit aborted;
-  bit aw_done;
   bit error;
   jm_cause_e cause;
   logic [AXI_ADDR_W-1:0] error_addr;
-  logic [AXI_ADDR_W-1:0] base;
   int unsigned max_delay = 40;
+  int unsigned bursts_per_job = 1;
 
   assign dma_cmd_idle = (state == S_IDLE);
+
+  // bursts of a job start four beats apart and stop at their 4 KiB page
+  function automatic void plan_bursts(logic [AXI_ADDR_W-1:0] mem_addr);
+    logic [AXI_ADDR_W-1:0] base;
+    base = mem_addr & ~AXI_ADDR_W'(STRB_W - 1);
+    bursts.delete();
+    for (int i = 0; i < bursts_per_job; i++) begin
+      burst_t burst;
+      burst.addr  = base + AXI_ADDR_W'(i * BURST_BEATS_MAX * STRB_W);
+      burst.beats = 1 + $urandom_range(BURST_BEATS_MAX - 1);
+      while (((burst.addr & 48'hFFF) + burst.beats * STRB_W) > 4096) burst.beats--;
+      bursts.push_back(burst);
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,79 +96,89 @@ module jm_ctrl_tb_dma
           cmd_dma_desc_ready <= ($urandom_range(3) != 0);
           if (cmd_dma_desc_valid && cmd_dma_desc_ready) begin
             cmd_dma_desc_ready <= 1'b0;
-            job   = cmd_dma_desc;
-            base  = job.mem_addr & ~AXI_ADDR_W'(STRB_W - 1);
-            beats = 1 + $urandom_range(3);
-            // keep the burst inside its 4 KiB page
-            while (((base & 48'hFFF) + beats * STRB_W) > 4096) beats--;
-            count   = 0;
-            error   = 1'b0;
-            aw_done = 1'b0;
-            state <= S_ADDR;
+            job = cmd_dma_desc;
+            plan_bursts(job.mem_addr);
+            issued = 0;
+            w_burst = 0;
+            w_beat = 0;
+            finished = 0;
+            r_beat = 0;
+            error = 1'b0;
+            state <= S_MOVE;
             if (job.store) begin
               dma_axi_aw_valid <= 1'b1;
-              dma_axi_aw.addr  <= base;
-              dma_axi_aw.len   <= 8'(beats - 1);
+              dma_axi_aw.addr  <= bursts[0].addr;
+              dma_axi_aw.len   <= 8'(bursts[0].beats - 1);
               dma_axi_aw.size  <= 3'($clog2(STRB_W));
               dma_axi_w_valid  <= 1'b1;
               dma_axi_w.data   <= {(STRB_W / 4) {job.job.slot, 16'hD0D0}};
               dma_axi_w.strb   <= '1;
-              dma_axi_w.last   <= (beats == 1);
+              dma_axi_w.last   <= (bursts[0].beats == 1);
+              axi_dma_b_ready  <= 1'b1;
             end else begin
               dma_axi_ar_valid <= 1'b1;
-              dma_axi_ar.addr  <= base;
-              dma_axi_ar.len   <= 8'(beats - 1);
+              dma_axi_ar.addr  <= bursts[0].addr;
+              dma_axi_ar.len   <= 8'(bursts[0].beats - 1);
               dma_axi_ar.size  <= 3'($clog2(STRB_W));
             end
           end
         end
-        S_ADDR: begin
-          if (job.store) begin
-            if (dma_axi_aw_valid && dma_axi_aw_ready) begin
+        S_MOVE: begin
+          // addresses back to back, without waiting for data or responses
+          if ((dma_axi_ar_valid && dma_axi_ar_ready) || (dma_axi_aw_valid && dma_axi_aw_ready)) begin
+            issued++;
+            if (issued == bursts.size()) begin
+              dma_axi_ar_valid <= 1'b0;
               dma_axi_aw_valid <= 1'b0;
-              aw_done = 1'b1;
+            end else begin
+              dma_axi_ar.addr <= bursts[issued].addr;
+              dma_axi_ar.len  <= 8'(bursts[issued].beats - 1);
+              dma_axi_aw.addr <= bursts[issued].addr;
+              dma_axi_aw.len  <= 8'(bursts[issued].beats - 1);
             end
-            if (dma_axi_w_valid && dma_axi_w_ready) begin
-              count++;
-              dma_axi_w.last <= (count + 1 == beats);
-              if (count == beats) dma_axi_w_valid <= 1'b0;
-            end
-            if (aw_done && count == beats) begin
-              axi_dma_b_ready <= 1'b1;
-              state <= S_RESP;
-            end
-          end else if (dma_axi_ar_valid && dma_axi_ar_ready) begin
-            dma_axi_ar_valid <= 1'b0;
-            axi_dma_r_ready  <= 1'b1;
-            count = 0;
-            state <= S_DATA;
           end
-        end
-        S_DATA: begin
-          axi_dma_r_ready <= ($urandom_range(3) != 0);
+
+          // write data in address order
+          if (dma_axi_w_valid && dma_axi_w_ready) begin
+            w_beat++;
+            if (w_beat == bursts[w_burst].beats) begin
+              w_burst++;
+              w_beat = 0;
+            end
+            if (w_burst == bursts.size()) dma_axi_w_valid <= 1'b0;
+            else dma_axi_w.last <= (w_beat + 1 == bursts[w_burst].beats);
+          end
+
+          // write responses
+          if (axi_dma_b_valid && axi_dma_b_ready) begin
+            if (axi_dma_b.resp[1] && !error) begin
+              error = 1'b1;
+              cause = axi_dma_b.resp[0] ? CAUSE_WRITE_DECERR : CAUSE_WRITE_SLVERR;
+              error_addr = bursts[finished].addr;
+            end
+            finished++;
+          end
+
+          // read data
+          if (!job.store) axi_dma_r_ready <= ($urandom_range(3) != 0);
           if (axi_dma_r_valid && axi_dma_r_ready) begin
             if (axi_dma_r.resp[1] && !error) begin
               error = 1'b1;
               cause = axi_dma_r.resp[0] ? CAUSE_READ_DECERR : CAUSE_READ_SLVERR;
-              error_addr = base + AXI_ADDR_W'(count * STRB_W);
+              error_addr = bursts[finished].addr + AXI_ADDR_W'(r_beat * STRB_W);
             end
-            count++;
+            r_beat++;
             if (axi_dma_r.last) begin
-              if (count != beats) $error("dma stand-in: %0d beats, expected %0d", count, beats);
-              axi_dma_r_ready <= 1'b0;
-              delay = $urandom_range(max_delay);
-              state <= S_WAIT;
+              if (r_beat != bursts[finished].beats)
+                $error("dma stand-in: %0d beats, expected %0d", r_beat, bursts[finished].beats);
+              finished++;
+              r_beat = 0;
             end
           end
-        end
-        S_RESP: begin
-          if (axi_dma_b_valid && axi_dma_b_ready) begin
+
+          if (finished == bursts.size()) begin
+            axi_dma_r_ready <= 1'b0;
             axi_dma_b_ready <= 1'b0;
-            if (axi_dma_b.resp[1]) begin
-              error = 1'b1;
-              cause = axi_dma_b.resp[0] ? CAUSE_WRITE_DECERR : CAUSE_WRITE_SLVERR;
-              error_addr = base;
-            end
             delay = $urandom_range(max_delay);
             state <= S_WAIT;
           end
@@ -191,6 +222,7 @@ module jm_ctrl_tb_seq
   bit busy;
   int unsigned delay;
   jm_job_t job;
+  int unsigned min_delay = 0;
   int unsigned max_delay = 60;
 
   assign seq_cmd_idle = !busy;
@@ -208,7 +240,7 @@ module jm_ctrl_tb_seq
           cmd_seq_mm_ready <= 1'b0;
           busy  = 1'b1;
           job   = cmd_seq_mm.job;
-          delay = $urandom_range(max_delay);
+          delay = $urandom_range(max_delay, min_delay);
         end
       end else if (cmd_eng_abort) begin
         busy = 1'b0;

@@ -54,10 +54,15 @@ module jm_ctrl_tb_mem #(
   longint unsigned slverr_hi = 0;
   longint unsigned decerr_lo = 0;
   longint unsigned decerr_hi = 0;
+  int unsigned min_latency = 0;
   int unsigned max_latency = 20;
   int unsigned ready_percent = 70;
   longint unsigned cycle = 0;
   int unsigned writes_seen = 0;
+  int reads_outstanding = 0;
+  int writes_outstanding = 0;
+  int reads_peak = 0;
+  int writes_peak = 0;
   bit trace = $test$plusargs("trace");
 
   burst_t read_queue[IDS][$];
@@ -108,8 +113,16 @@ module jm_ctrl_tb_mem #(
       bvalid  <= 1'b0;
       pick_r = -1;
       pick_b = -1;
+      reads_outstanding = 0;
+      writes_outstanding = 0;
     end else begin
       cycle++;
+
+      // bursts between address and last data or response
+      reads_outstanding += int'(arvalid && arready) - int'(rvalid && rready && rlast);
+      writes_outstanding += int'(awvalid && awready) - int'(bvalid && bready);
+      if (reads_outstanding > reads_peak) reads_peak = reads_outstanding;
+      if (writes_outstanding > writes_peak) writes_peak = writes_outstanding;
 
       // read address
       if (arvalid && arready) begin
@@ -119,7 +132,7 @@ module jm_ctrl_tb_mem #(
         burst.len  = arlen;
         burst.size = arsize;
         burst.resp = error_for(araddr);
-        burst.due  = cycle + $urandom_range(max_latency);
+        burst.due  = cycle + $urandom_range(max_latency, min_latency);
         burst.beat = 0;
         read_queue[arid].push_back(burst);
         if (trace)
@@ -200,7 +213,7 @@ module jm_ctrl_tb_mem #(
             $error("memory: WLAST mismatch at beat %0d of %0d", w_beat, burst.len);
           end
           if (wlast) begin
-            burst.due = cycle + $urandom_range(max_latency);
+            burst.due = cycle + $urandom_range(max_latency, min_latency);
             b_queue[burst.id].push_back(burst);
             void'(aw_queue.pop_front());
             w_beat <= 0;

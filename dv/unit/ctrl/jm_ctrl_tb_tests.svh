@@ -129,6 +129,37 @@ task automatic test_wrap();
   check_records("wrap burst");
 endtask
 
+// the memory answers 200 to 240 cycles after an address, longer than the stand-in takes to
+// issue a limit's worth of bursts, so only the master holds the outstanding count down
+task automatic test_outstanding();
+  $display("test outstanding bursts");
+  setup_ring(4);
+  u_mem.min_latency = 200;
+  u_mem.max_latency = 240;
+
+  u_dma.bursts_per_job = 2 * AXI_MAX_READS;
+  u_mem.reads_peak = u_mem.reads_outstanding;
+  push_cmd(dma_cmd(OP_LOAD, 16'hB000, 64'h4_0000, 0, 64), STAT_DONE);
+  doorbell();
+  wait_idle();
+  check_records("read limit");
+  if (u_mem.reads_peak != AXI_MAX_READS)
+    fail($sformatf("%0d reads outstanding at most, limit %0d", u_mem.reads_peak, AXI_MAX_READS));
+
+  u_dma.bursts_per_job = 2 * AXI_MAX_WRITES;
+  u_mem.writes_peak = u_mem.writes_outstanding;
+  push_cmd(dma_cmd(OP_STORE, 16'hB001, 64'h5_0000, 0, 64), STAT_DONE);
+  doorbell();
+  wait_idle();
+  check_records("write limit");
+  if (u_mem.writes_peak != AXI_MAX_WRITES)
+    fail($sformatf("%0d writes outstanding at most, limit %0d", u_mem.writes_peak, AXI_MAX_WRITES));
+
+  u_dma.bursts_per_job = 1;
+  u_mem.min_latency = 0;
+  u_mem.max_latency = 20;
+endtask
+
 task automatic bad_command(input string name, input logic [CMD_BITS-1:0] data,
                            input jm_cause_e cause);
   int unsigned slot;
@@ -311,6 +342,9 @@ task automatic test_abort();
   wait_idle();
   rd_check(REG_INT_STATUS, 32'h200);
   wr(REG_INT_STATUS, 32'h200);
+
+  // keep the matmul running past the abort below
+  u_seq.min_delay = 1000;
   u_seq.max_delay = 5000;
   push_cmd(misc_cmd(OP_FENCE, 16'h7000), STAT_DONE);
   push_cmd(mm_cmd(16'h7001, 16, 16, 16), STAT_ABORTED);
@@ -324,11 +358,13 @@ task automatic test_abort();
   rd_check(REG_INT_STATUS, 32'h200);
   rd_check(REG_STATUS, 0);
   wr(REG_INT_STATUS, 32'h200);
+  u_seq.min_delay = 0;
   u_seq.max_delay = 60;
   push_cmd(mm_cmd(16'h7004, 16, 16, 16), STAT_DONE);
   doorbell();
   wait_idle();
   check_records("after abort");
+  u_seq.min_delay = 1000;
   u_seq.max_delay = 5000;
   push_cmd(misc_cmd(jm_opcode_e'(8'h0), 16'h7005), STAT_ABORTED);
   push_cmd(misc_cmd(OP_FENCE, 16'h7006), STAT_ABORTED);
@@ -338,6 +374,7 @@ task automatic test_abort();
   check_records("abort running");
   rd_check(REG_INT_STATUS, 32'h200);
   wr(REG_INT_STATUS, 32'h200);
+  u_seq.min_delay = 0;
   u_seq.max_delay = 60;
 endtask
 
@@ -406,6 +443,9 @@ endtask
 task automatic test_abort_error();
   $display("test abort during an error drain");
   setup_ring(4);
+
+  // keep the matmul running past the abort below
+  u_seq.min_delay = 1000;
   u_seq.max_delay = 3000;
   push_cmd(mm_cmd(16'h9000, 16, 16, 16), STAT_ABORTED);
   push_cmd(misc_cmd(jm_opcode_e'(8'h0), 16'h9001), STAT_ABORTED);
@@ -414,6 +454,7 @@ task automatic test_abort_error();
   repeat (300) @(posedge clk);
   wr(REG_CTRL, 32'h3);
   wait_idle();
+  u_seq.min_delay = 0;
   u_seq.max_delay = 60;
   check_records("abort during error");
   rd_check(REG_STATUS, 0);
@@ -476,6 +517,7 @@ initial begin
   test_registers();
   test_basic();
   test_wrap();
+  test_outstanding();
   test_decode();
   test_halt_tail();
   test_engine_errors();
