@@ -65,25 +65,12 @@ Limits of what is built
 Timing
 ------
 
-No synthesis or timing run of the whole design has been made. Unit-level
-Yosys runs to ASAP7 at the slow corner without wire load gave these
-figures:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Figure
-     - Target
-   * - PE, weight register through stage one
-     - 1.77 ns
-     - 2.08 ns
-   * - Column reduction stage 6 (clamp, 70-bit right shift, sticky)
-     - 2.31 ns, missed
-     - 2.08 ns
-   * - Scratchpad register to register
-     - 0.88 ns
-     - 2.08 ns
+No make target synthesizes or times the design yet (make synth and make
+pnr are not built), so no timing figure is claimed. Exploratory unit-level
+Yosys runs made during design, with no wire load, showed one path over the
+2.08 ns period: stage 6 of the column reduction (clamp, 70-bit right shift
+and sticky bit). Computing the shift amount a stage earlier is the planned
+fix.
 
 Verification
 ------------

@@ -92,4 +92,5 @@ packages it needs (make, g++, python3 with NumPy and venv).
 |---|---|---|---|
 | Array utilization, 512 cubed INT8 in scratchpad | 90% | not measured | `make perf` (not built) |
 | Array utilization, operands in memory, 200-cycle latency | 80% | not measured | `make perf` (not built) |
-| DMA sustained rate, 200-cycle latency | 1 beat per cycle | see `make test-dma` output | `make test-dma` |
+| DMA sustained rate, long load and store, 200-cycle latency, both builds | 1 beat per cycle | 1.000 beats per cycle | `make test-dma` |
+| Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
