@@ -97,10 +97,14 @@ Verification
        reaches sums of about 2^29. Operands in memory are needed for the
        full K.
    * - Surviving mutants
-     - Six of the 30 mutants in ``dv/mutants/table.csv`` survive their
+     - Three of the 30 mutants in ``dv/mutants/table.csv`` survive their
        targets. They are listed with their reasons in
        ``dv/mutants/known_survivors.txt``, reported by ``make mutants``
-       and kept out of its pass or fail.
+       and kept out of its pass or fail. Each still needs a test that
+       kills it or an equivalence proof. An eqy run on mutant 17 did not
+       finish partitioning the scratchpad within ten minutes, and mutant
+       30 is equivalent only together with the command processor's abort
+       handshake, which a module-level proof cannot see.
    * - Round-robin order among the scratchpad's non-feeder ports
      - Only the wait bound is checked, not the order itself.
    * - Store done after the last write response, descriptors with a zero

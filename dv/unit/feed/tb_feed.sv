@@ -589,6 +589,11 @@ module tb_feed
     if (seq_cmd_idle && done_cmd_idx < issue_idx && !cmd_eng_abort) begin
       fail("idle with a command outstanding");
     end
+    for (int p = 0; p < 3; p++) begin
+      if (feed_seq_idle && read_time[p].size() != 0) begin
+        fail($sformatf("feeder idle with a read in flight on port %0d", p));
+      end
+    end
     if (cmd_eng_abort && !abort_seen) begin
       abort_start = cyc;
     end

@@ -26,7 +26,9 @@ module tb_spad
   localparam int unsigned PHASES = 48;
   localparam int unsigned RUN_CYCLES = PHASES * PHASE_CYCLES;
   localparam int unsigned DRAIN_CYCLES = 64;
-  localparam int unsigned WATCHDOG_CYCLES = RUN_CYCLES + 4 * DRAIN_CYCLES;
+  localparam int unsigned RESET_PHASES = 6;
+  localparam int unsigned QUIET_CYCLES = 2 * SPAD_RD_LAT;
+  localparam int unsigned WATCHDOG_CYCLES = RUN_CYCLES + 2 * LINES + 4 * DRAIN_CYCLES;
   localparam int unsigned MAX_REPORTS = 20;
   localparam logic [PORTS-1:0] WRITE_PORTS = (PORTS'(1) << SPAD_DMA_WR) | (PORTS'(1) << SPAD_PP_WR);
 
@@ -37,6 +39,21 @@ module tb_spad
     MODE_RANDOM
   } mode_e;
 
+  typedef enum int unsigned {
+    STAGE_RANDOM,
+    STAGE_FILL,
+    STAGE_TOUCH,
+    STAGE_QUIET,
+    STAGE_READBACK,
+    STAGE_DRAIN
+  } stage_e;
+
+  typedef struct {
+    int unsigned cycle;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_BYTES-1:0] mask;
+  } write_t;
+
   typedef struct {
     int unsigned due;
     logic [LINE_ADDR_W-1:0] line;
@@ -44,19 +61,25 @@ module tb_spad
     logic [LINE_BYTES-1:0] known;
   } expect_t;
 
-  // dut
+  // dut, with its own reset so that it can be reset in mid-traffic
+  logic spad_rst_n;
+  logic local_rst_n_q;
+  logic [PORTS-1:0] port_valid;
   logic [PORTS-1:0] req_valid;
   logic [PORTS-1:0] req_ready;
   spad_req_t [PORTS-1:0] req;
   logic [PORTS-1:0] rsp_valid;
   spad_rsp_t [PORTS-1:0] rsp;
 
+  assign spad_rst_n = rst_n && local_rst_n_q;
+  assign port_valid = spad_rst_n ? req_valid : '0;
+
   jm_spad #(
       .BUILD(BUILD)
   ) u_dut (
       .clk                (clk),
-      .rst_n              (rst_n),
-      .unit_spad_req_valid(req_valid),
+      .rst_n              (spad_rst_n),
+      .unit_spad_req_valid(port_valid),
       .spad_unit_req_ready(req_ready),
       .unit_spad_req      (req),
       .spad_unit_rsp_valid(rsp_valid),
@@ -70,7 +93,20 @@ module tb_spad
   logic line_written[LINES];
 
   expect_t expect_q[PORTS][$];
+  write_t recent_write_q[$];
   int unsigned cycle;
+  stage_e stage;
+  int unsigned reset_cycle;
+  int unsigned reset_left;
+  logic first_cycle;
+  int unsigned traffic_resets;
+  int unsigned first_cycle_requests;
+  int unsigned first_cycle_accepts;
+  int unsigned fill_next[2];
+  int unsigned touch_bank;
+  int unsigned quiet_left;
+  int unsigned readback_next;
+  int unsigned finish_cycle;
   int unsigned errors;
   mode_e mode;
   int unsigned hot_bank[3];
@@ -152,9 +188,21 @@ module tb_spad
     return request;
   endfunction
 
+  function automatic spad_req_t line_request(input int unsigned port,
+                                             input logic [LINE_ADDR_W-1:0] line);
+    spad_req_t request;
+    request = new_request(port);
+    request.line = line;
+    request.mask = '1;
+    return request;
+  endfunction
+
   task automatic new_phase(input int unsigned phase);
     int unsigned pattern;
     mode = mode_e'(phase % 4);
+    if (phase % RESET_PHASES == RESET_PHASES / 2) begin
+      reset_cycle = phase * PHASE_CYCLES + $urandom_range(PHASE_CYCLES / 10, PHASE_CYCLES * 9 / 10);
+    end
     hot_count = $urandom_range(1, 3);
     for (int slot = 0; slot < 3; slot++) begin
       hot_bank[slot] = $urandom_range(BANKS - 1);
@@ -226,6 +274,9 @@ module tb_spad
 
   // reads see the image before this cycle's writes
   task automatic take_accepts();
+    while (recent_write_q.size() != 0 && cycle - recent_write_q[0].cycle >= SPAD_RD_LAT) begin
+      void'(recent_write_q.pop_front());
+    end
     for (int port = 0; port < PORTS; port++) begin
       if (req_valid[port] && req_ready[port] && !req[port].write) begin
         expect_t expected;
@@ -254,6 +305,7 @@ module tb_spad
             ref_known[base+byte_index] = 1'b1;
           end
         end
+        recent_write_q.push_back('{cycle, req[port].line, req[port].mask});
         write_count[port]++;
         written_cycle[req[port].line] = cycle;
         line_written[req[port].line]  = 1'b1;
@@ -302,6 +354,201 @@ module tb_spad
     end
   endtask
 
+  // reset and first access
+  task automatic start_reset();
+    reset_left = $urandom_range(1, 4);
+    for (int port = 0; port < PORTS; port++) begin
+      expect_q[port].delete();
+      wait_count[port] = 0;
+    end
+
+    // a reset discards the writes still in the bank pipeline, so their bytes become unknown
+    foreach (recent_write_q[entry]) begin
+      for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+        if (recent_write_q[entry].mask[byte_index]) begin
+          ref_known[int'(recent_write_q[entry].line)*LINE_BYTES+byte_index] = 1'b0;
+        end
+      end
+    end
+    recent_write_q.delete();
+  endtask
+
+  task automatic check_first_cycle();
+    logic shared;
+    for (int port = 0; port < PORTS; port++) begin
+      if (req_valid[port]) begin
+        shared = 1'b0;
+        for (int other = 0; other < PORTS; other++) begin
+          if (other != port && req_valid[other] && bank_of(
+                  req[other].line
+              ) == bank_of(
+                  req[port].line
+              )) begin
+            shared = 1'b1;
+          end
+        end
+        if (!shared) begin
+          first_cycle_requests++;
+          if (req_ready[port]) begin
+            first_cycle_accepts++;
+          end else begin
+            report($sformatf(
+                   "port %0d refused in the first cycle after reset on free bank %0d",
+                   port,
+                   bank_of(
+                       req[port].line
+                   )
+                   ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // every port on its own bank
+  task automatic present_spread();
+    int unsigned base;
+    spad_req_t   request;
+    base = $urandom_range(BANKS - 1);
+    for (int port = 0; port < PORTS; port++) begin
+      request = new_request(port);
+      request.line = line_in_bank(BANK_W'((base + port) % BANKS), pick_index());
+      req_valid[port] <= 1'b1;
+      req[port] <= request;
+      spread_request[port] <= 1'b0;
+    end
+  endtask
+
+  task automatic readback_step(input logic force_new);
+    for (int port = 0; port < PORTS; port++) begin
+      if (WRITE_PORTS[port]) begin
+        req_valid[port] <= 1'b0;
+      end else if (force_new || !req_valid[port] || req_ready[port]) begin
+        if (readback_next < LINES) begin
+          req_valid[port] <= 1'b1;
+          req[port] <= line_request(port, LINE_ADDR_W'(readback_next));
+          readback_next++;
+        end else begin
+          req_valid[port] <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  task automatic present_after_reset();
+    first_cycle = 1'b1;
+    if (stage == STAGE_READBACK) begin
+      readback_step(1'b1);
+    end else begin
+      present_spread();
+    end
+  endtask
+
+  task automatic random_step();
+    for (int port = 0; port < PORTS; port++) begin
+      if (!req_valid[port] || req_ready[port]) begin
+        if (cycle + 1 < RUN_CYCLES && $urandom_range(99) < duty[port]) begin
+          req_valid[port] <= 1'b1;
+          req[port] <= new_request(port);
+          spread_request[port] <= (mode == MODE_SPREAD);
+        end else begin
+          req_valid[port] <= 1'b0;
+          req[port] <= new_request(port);
+          spread_request[port] <= 1'b0;
+        end
+      end
+    end
+
+    if (cycle == reset_cycle) begin
+      reset_cycle = '1;
+      traffic_resets++;
+      start_reset();
+    end
+
+    if (cycle == RUN_CYCLES + DRAIN_CYCLES) begin
+      stage = STAGE_FILL;
+      fill_next[0] = 0;
+      fill_next[1] = LINES / 2;
+    end
+  endtask
+
+  // full writes of every line on the two write ports
+  task automatic fill_step();
+    int unsigned port;
+    logic done;
+    done = 1'b1;
+    for (int half = 0; half < 2; half++) begin
+      port = (half == 0) ? int'(SPAD_DMA_WR) : int'(SPAD_PP_WR);
+      if (!req_valid[port] || req_ready[port]) begin
+        if (fill_next[half] < (half + 1) * LINES / 2) begin
+          req_valid[port] <= 1'b1;
+          req[port] <= line_request(port, LINE_ADDR_W'(fill_next[half]));
+          fill_next[half]++;
+          done = 1'b0;
+        end else begin
+          req_valid[port] <= 1'b0;
+        end
+      end else begin
+        done = 1'b0;
+      end
+    end
+    if (done) begin
+      stage = STAGE_TOUCH;
+      touch_bank = 0;
+    end
+  endtask
+
+  // the last access of every bank is then a read of a line other than its last write
+  task automatic touch_step();
+    int unsigned port;
+    port = int'(SPAD_DMA_RD);
+    if (!req_valid[port] || req_ready[port]) begin
+      if (touch_bank < BANKS) begin
+        req_valid[port] <= 1'b1;
+        req[port] <= line_request(port, line_in_bank(BANK_W'(touch_bank), '0));
+        touch_bank++;
+      end else begin
+        req_valid[port] <= 1'b0;
+        stage = STAGE_QUIET;
+        quiet_left = QUIET_CYCLES;
+      end
+    end
+  endtask
+
+  task automatic quiet_step();
+    int unsigned unknown;
+    quiet_left--;
+    if (quiet_left == 0) begin
+      unknown = 0;
+      for (int address = 0; address < SPAD_BYTES; address++) begin
+        if (!ref_known[address]) begin
+          unknown++;
+        end
+      end
+      if (unknown != 0) begin
+        report($sformatf("%0d bytes unknown before the reset without traffic", unknown));
+      end
+      stage = STAGE_READBACK;
+      readback_next = 0;
+      start_reset();
+    end
+  endtask
+
+  task automatic finish_readback();
+    logic done;
+    done = readback_next == LINES;
+    for (int port = 0; port < PORTS; port++) begin
+      if (req_valid[port] && !req_ready[port]) begin
+        done = 1'b0;
+      end
+    end
+    if (done) begin
+      stage = STAGE_DRAIN;
+      finish_cycle = cycle + DRAIN_CYCLES;
+    end
+    readback_step(1'b0);
+  endtask
+
   task automatic summary();
     $display("port  reads     writes    partial   bytes checked  worst wait");
     for (int port = 0; port < PORTS; port++) begin
@@ -317,6 +564,12 @@ module tb_spad
     $display("reads of a line written 1, 2 and 3 cycles before: %0d %0d %0d", close_reads[1],
              close_reads[2], close_reads[3]);
     $display("worst wait limit %0d cycles, %0d for activations", WAIT_LIMIT, FEED_ACT_WAIT_LIMIT);
+    $display("resets in traffic: %0d, first-cycle requests on free banks accepted: %0d of %0d",
+             traffic_resets, first_cycle_accepts, first_cycle_requests);
+    $display("lines read back after a reset without traffic: %0d of %0d", readback_next, LINES);
+    if (traffic_resets == 0 || first_cycle_requests == 0 || readback_next != LINES) begin
+      report("reset sequences incomplete");
+    end
   endtask
 
   initial begin
@@ -330,6 +583,12 @@ module tb_spad
       close_reads[distance] = 0;
     end
     errors = 0;
+    local_rst_n_q = 1'b1;
+    reset_left = 0;
+    traffic_resets = 0;
+    first_cycle_requests = 0;
+    first_cycle_accepts = 0;
+    readback_next = 0;
     partial_cycle = 0;
     urgent_accepts = 0;
     parallel_cycles = 0;
@@ -344,37 +603,50 @@ module tb_spad
     end
   end
 
+  // reset assertion and release on the falling edge, as the harness does
+  always @(negedge clk) begin
+    local_rst_n_q <= (reset_left == 0);
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
-      req_valid <= '0;
-      spread_request <= '0;
+      stage = STAGE_RANDOM;
+      reset_cycle = '1;
+      reset_left = 0;
       new_phase(0);
+      present_after_reset();
+    end else if (reset_left != 0) begin
+      reset_left--;
+      if (reset_left == 0) begin
+        present_after_reset();
+      end
+      cycle <= cycle + 1;
     end else begin
       check_responses();
+      if (first_cycle) begin
+        check_first_cycle();
+        first_cycle = 1'b0;
+      end
       take_accepts();
       check_waits();
 
-      if (cycle % PHASE_CYCLES == PHASE_CYCLES - 1 && cycle + 1 < RUN_CYCLES) begin
+      if (stage == STAGE_RANDOM && cycle % PHASE_CYCLES == PHASE_CYCLES - 1 &&
+          cycle + 1 < RUN_CYCLES) begin
         new_phase(int'((cycle + 1) / PHASE_CYCLES));
       end
 
       // next requests, a held request stays until accepted
-      for (int port = 0; port < PORTS; port++) begin
-        if (!req_valid[port] || req_ready[port]) begin
-          if (cycle + 1 < RUN_CYCLES && $urandom_range(99) < duty[port]) begin
-            req_valid[port] <= 1'b1;
-            req[port] <= new_request(port);
-            spread_request[port] <= (mode == MODE_SPREAD);
-          end else begin
-            req_valid[port] <= 1'b0;
-            req[port] <= new_request(port);
-            spread_request[port] <= 1'b0;
-          end
-        end
-      end
+      case (stage)
+        STAGE_RANDOM: random_step();
+        STAGE_FILL: fill_step();
+        STAGE_TOUCH: touch_step();
+        STAGE_QUIET: quiet_step();
+        STAGE_READBACK: finish_readback();
+        default: req_valid <= '0;
+      endcase
 
-      if (cycle == RUN_CYCLES + DRAIN_CYCLES) begin
+      if (stage == STAGE_DRAIN && cycle == finish_cycle) begin
         summary();
         if (errors != 0) begin
           $display("FAIL: %0d errors", errors);

@@ -40,7 +40,7 @@ test-spad:
 	  for seed in $(SPAD_UNIT_SEEDS); do \
 	    echo "spad $$build: seed $$seed"; \
 	    if $$dir/obj/Vtb +verilator+seed+$$seed > $$dir/seed$$seed.log 2>&1; then \
-	      tail -n 14 $$dir/seed$$seed.log; \
+	      tail -n 16 $$dir/seed$$seed.log; \
 	    else \
 	      tail -n 30 $$dir/seed$$seed.log; \
 	      echo "spad $$build: seed $$seed FAILED"; \
