@@ -145,4 +145,4 @@ RAM wrapper
 Verification
 ------------
 
-``make test-spad`` runs the unit testbench on both builds with seeds 1, 2 and 3, and the wrapper testbench at 70 x 600 and 512 x 1024. The unit testbench drives all seven ports at once with random valid patterns, masks and addresses concentrated on a few banks, and compares every read with a byte-array reference. It checks the latency, the response order, write visibility and the worst wait of each port, and it counts cycles in which all seven ports are accepted on separate banks. The bound checkers cover the handshake of every port, one grant per bank per cycle, the arbitration classes, the merge cycle, the response count and the address range.
+``make test-spad`` runs the unit testbench on both builds with seeds 1, 2 and 3, and the wrapper testbench at 70 x 600 and 512 x 1024. The unit testbench drives all seven ports at once with random valid patterns, masks and addresses concentrated on a few banks, and compares every read with a byte-array reference. It checks the latency, the response order, write visibility and the worst wait of each port, and it counts cycles in which all seven ports are accepted on separate banks. Eight times per run the scratchpad is reset in the middle of traffic, and every port then presents a request in the first cycle after release, which must be accepted when its bank is free. After the random run every line is written, the scratchpad is reset with no transfer in flight, and every line is read back unchanged. The bound checkers cover the handshake of every port, one grant per bank per cycle, the arbitration classes, the merge cycle, the response count and the address range.
