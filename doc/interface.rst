@@ -48,7 +48,9 @@ every ready output (``s_axil_awready``, ``s_axil_wready``,
 output is 0, so no port accepts or starts a transfer. ``irq`` is 0.
 
 Reset returns every register to its reset value and discards every
-transfer in progress. An AXI4 master cannot abandon a transfer that it has
+transfer in progress. The scratchpad keeps its contents across a reset,
+except the bytes of writes in progress when reset was asserted, which are
+undefined. An AXI4 master cannot abandon a transfer that it has
 started, so ``rst_n`` must also reset the AXI interconnect port attached to
 ``m_axi_*`` and the AXI4-Lite master driving ``s_axil_*``, discarding their
 outstanding transfers. Read data or write responses of transfers issued
