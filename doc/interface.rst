@@ -119,8 +119,9 @@ Registers
 ---------
 
 All registers are 32 bits wide at 4-byte aligned offsets. Accesses to an
-offset not listed return SLVERR (reads return 0). A write with WSTRB other
-than 0xF updates only the enabled bytes. Writes marked "disabled only"
+offset not listed return SLVERR (reads return 0). Writes to read-only
+registers are ignored and return OKAY. A write with WSTRB other than 0xF
+updates only the enabled bytes. Writes marked "disabled only"
 return SLVERR and change nothing while CTRL.ENABLE is 1.
 
 .. list-table::
@@ -310,7 +311,8 @@ Every command is 64 bytes, little-endian. Bytes 0 to 3 are common:
 Every byte and bit marked reserved must be 0. A command with an opcode
 outside 1 to 8 fails with cause OPCODE. A command with any other illegal
 field fails with cause FIELD, except a scratchpad range outside the
-scratchpad, which fails with cause RANGE.
+scratchpad, which fails with cause RANGE. Where several checks fail, the
+cause is the first of fetch error, OPCODE, FIELD and RANGE.
 
 Load and store
 ~~~~~~~~~~~~~~
@@ -649,6 +651,11 @@ INT_STATUS bit 8 is set. RING_TAIL writes during the halt are kept. Writing
 CTRL.CLEAR_ERROR clears HALTED and the ERR registers and resumes fetching
 at RING_HEAD.
 
+ERR_ADDR holds the address of the first failing beat for a fetch error,
+the record address for a record error, and the address of the failing
+burst as issued for a load, store or signal error. It is 0 for OPCODE,
+FIELD and RANGE.
+
 A completion record write that fails latches cause RECORD_SLVERR or
 RECORD_DECERR with ERR_INDEX the slot of that record, and the engine halts
 after the drain without writing any further record. Every command has at
@@ -667,6 +674,11 @@ accumulator is released. Every command not yet retired, up to the
 RING_TAIL value at the abort, is then retired as ABORTED, INT_STATUS bit 9
 is set and STATUS.ABORTING clears. The engine is idle and ready for new
 commands at RING_HEAD. An abort while idle completes at once.
+
+An abort during an error drain takes precedence: the younger commands are
+retired as ABORTED and the engine does not halt, unless a record write has
+failed. An abort while halted retires every command up to RING_TAIL as
+ABORTED and leaves HALTED set until CLEAR_ERROR.
 
 Numerics
 --------
