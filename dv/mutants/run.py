@@ -82,16 +82,20 @@ def main():
                 known[number] = reason
 
     failures = 0
+    killed = 0
     print(f"{'id':>3} {'unit':8} {'test':18} result", flush=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, result in pool.map(lambda row: mutant(row, args.timeout), rows):
+            if result == "killed":
+                killed += 1
             if row["id"] in known:
                 result = f"{result} (known survivor: {known[row['id']]})"
             elif result != "killed":
                 failures += 1
             print(f"{row['id']:>3} {row['unit']:8} {row['test']:18} {result}", flush=True)
 
-    print(f"{len(rows) - failures} of {len(rows)} killed")
+    print(f"{killed} of {len(rows)} killed, {len(rows) - killed - failures} known survivors, "
+          f"{failures} failing")
     return 1 if failures else 0
 
 
