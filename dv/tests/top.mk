@@ -7,6 +7,11 @@ TOP_SVA_F ?= $(SVA_F)
 TOP_RUN := dv/tests/run_top.sh
 TOP_KNOWN := dv/tests/known_failures.txt
 
+# the large array columns are compiled once as a hierarchical block. The dataflow optimization
+# is off and four jobs compile separate files to keep the C++ compiler within memory
+TOP_VFLAGS_large := --hierarchical dv/tests/top.vlt -fno-dfg --build-jobs 4 --output-groups 0
+TOP_VFLAGS_small :=
+
 .PHONY: test-top test-top-large test-top-long top-model-selftest top-force
 
 # verilator decides itself what to rebuild
@@ -14,7 +19,7 @@ top-force:
 
 $(BUILD_DIR)/top-%/jm_top_tb: $(TOP_HARNESS_DEPS) top-force
 	@mkdir -p $(BUILD_DIR)/top-$*
-	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal \
+	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal $(TOP_VFLAGS_$*) \
 	  -f $(RTL_F) -f $(MODELS_F) -f $(TOP_SVA_F) --top-module $(TOP) -GBUILD=$(build_value_$*) \
 	  --Mdir $(BUILD_DIR)/top-$* -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_$*) \
 	  $(TOP_HARNESS_SRCS) > $(BUILD_DIR)/top-$*/build.log 2>&1 || \
@@ -28,7 +33,6 @@ top-model-selftest: $(BUILD_DIR)/top-model/jm_model_selftest
 	$(BUILD_DIR)/top-model/jm_model_selftest
 
 # each build is built and run on its own, so one that fails to build does not stop the other
-# the large top level does not verilate within the memory of a flow machine, see known issues
 TOP_BUILDS ?= small
 
 test-top: top-model-selftest $(foreach build,$(TOP_BUILDS),$(BUILD_DIR)/top-$(build)/jm_top_tb)

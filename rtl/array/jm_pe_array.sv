@@ -220,20 +220,35 @@ module jm_pe_array
       end
     end
 
-    jm_pe_col #(
-        .BUILD(BUILD)
-    ) u_col (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .left_col_act       (col_act_in[col]),
-        .col_right_act_q    (col_act_out[col]),
-        .array_col_wt_valid (wt_valid),
-        .array_col_wt_bank  (wt_bank),
-        .array_col_wt_fmt   (wt_fmt),
-        .array_col_wt_data  (wt_row_data),
-        .col_colred_upper_s2(col_upper[col]),
-        .col_colred_lower_s2(col_lower[col])
-    );
+    if (BUILD == JM_BUILD_LARGE) begin : g_large
+      jm_pe_col_large u_col (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .left_col_act       (col_act_in[col]),
+          .col_right_act_q    (col_act_out[col]),
+          .array_col_wt_valid (wt_valid),
+          .array_col_wt_bank  (wt_bank),
+          .array_col_wt_fmt   (wt_fmt),
+          .array_col_wt_data  (wt_row_data),
+          .col_colred_upper_s2(col_upper[col]),
+          .col_colred_lower_s2(col_lower[col])
+      );
+    end else begin : g_small
+      jm_pe_col #(
+          .BUILD(BUILD)
+      ) u_col (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .left_col_act       (col_act_in[col]),
+          .col_right_act_q    (col_act_out[col]),
+          .array_col_wt_valid (wt_valid),
+          .array_col_wt_bank  (wt_bank),
+          .array_col_wt_fmt   (wt_fmt),
+          .array_col_wt_data  (wt_row_data),
+          .col_colred_upper_s2(col_upper[col]),
+          .col_colred_lower_s2(col_lower[col])
+      );
+    end
   end
 
   // row control, delayed to the middle and then carried along the columns

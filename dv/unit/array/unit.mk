@@ -11,7 +11,11 @@ ARRAY_SRC := rtl/jm_pkg.sv -f rtl/array/array.f -f rtl/colred/colred.f -f dv/sva
 
 .PHONY: test-array test-array-large test-array-small
 
-# the large array does not verilate within the memory of a flow machine, see known issues
+# the large array columns are one hierarchical block. The dataflow optimization is off because
+# its merged expressions need several GB per file in the C++ compiler, and the compile runs four
+# jobs on separate files, since Verilator otherwise joins the files into one per job
+ARRAY_VFLAGS_large := -fno-dfg --build-jobs 4 --output-groups 0
+ARRAY_VFLAGS_small :=
 ARRAY_BUILDS ?= small
 
 test-array: $(foreach build,$(ARRAY_BUILDS),test-array-$(build))
@@ -19,7 +23,7 @@ test-array: $(foreach build,$(ARRAY_BUILDS),test-array-$(build))
 test-array-large test-array-small: test-array-%:
 	@mkdir -p $(BUILD_DIR)/unit-array-$*
 	@echo "test-array $*: build"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary -Wno-fatal --hierarchical --top-module tb_array \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary -Wno-fatal $(ARRAY_VFLAGS_$*) --hierarchical --top-module tb_array \
 	  -GBUILD=$(build_value_$*) --Mdir $(BUILD_DIR)/unit-array-$* -o Vtb_array dv/unit/array/tb_array.vlt $(ARRAY_SRC) \
 	  > $(BUILD_DIR)/unit-array-$*/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD_DIR)/unit-array-$*/build.log; exit 1; }
