@@ -80,17 +80,16 @@ Verification
 
    * - Check
      - State
-   * - Large-build array unit test (``make test-array-large``)
-     - Not completed. A flat Verilator build of the 64 x 64 array runs out
-       of memory, and the hierarchical build had not finished after 24
-       minutes. The large build's four-block FP8 and FP4 reduction is
-       therefore not simulated. It is outside CI.
-   * - Large-build top-level tests (``make test-top-large``)
-     - Not run. A flat Verilator build of the large top level was killed
-       for memory at 12 GB after 30 minutes, and a hierarchical build
-       with the PE column as a separate block likewise. CI runs the
-       top-level tests on the small build only. The large build is covered
-       by lint, elaboration and the unit testbenches except the array.
+   * - Large-build array unit test (``make test-array-large``) and
+       large-build top-level tests (``make test-top-large``)
+     - Run outside CI, because each takes about 10 minutes to build and
+       the large model simulates a few hundred cycles per second. Both
+       passed when last run (array seed 1, 355 rows; top level 36 tests
+       and the NumPy check of 56 GEMMs). The large PE column is a
+       Verilator hierarchical block through ``jm_pe_col_large``, a wrapper
+       without parameters, because Verilator rebuilds a parameterized
+       hierarchical block inside its parent. CI runs the top-level tests
+       and the array test on the small build.
    * - INT8 sums at K = 65,536
      - Not run. B in the scratchpad takes one line per K row, so the
        largest K that fits is 7,936 on the small build. The u8 x u8 test

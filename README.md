@@ -40,15 +40,15 @@ a completion record for each.
 
 | Feature | State |
 |---|---|
-| AXI4-Lite register slave, level interrupt, counters, 16 semaphores | built, tested at the top level (small build) |
-| Command ring with prefetch, decode with field checks, in-order retirement, one record per command | built, tested at the top level (small build) |
-| Fence, interrupt, semaphore wait and signal (add or memory write) | built, tested at the top level (small build) |
-| Errors with cancel and halt, CLEAR_ERROR, abort with drain | built, tested at the top level (small build) |
+| AXI4-Lite register slave, level interrupt, counters, 16 semaphores | built, tested at the top level (both builds) |
+| Command ring with prefetch, decode with field checks, in-order retirement, one record per command | built, tested at the top level (both builds) |
+| Fence, interrupt, semaphore wait and signal (add or memory write) | built, tested at the top level (both builds) |
+| Errors with cancel and halt, CLEAR_ERROR, abort with drain | built, tested at the top level (both builds) |
 | AXI4 master with per-requester IDs, 64 reads and 32 writes outstanding | built |
 | DMA loads and stores of one to three dimensions, byte-unaligned, 1 beat per cycle | built, unit testbench on both builds |
 | Banked scratchpad, XOR bank hash, per-bank arbitration with a wait bound, read-merge-write | built, unit testbench on both builds |
-| INT8 matmul with A, B and C in the scratchpad, raw INT32 output | built, tested at the top level (small build) |
-| PE for INT8, FP8 and FP4, folded array, block-sum rounding in the column reduction | built, unit testbenches (array on the small build) |
+| INT8 matmul with A, B and C in the scratchpad, raw INT32 output | built, tested at the top level (both builds) |
+| PE for INT8, FP8 and FP4, folded array, block-sum rounding in the column reduction | built, unit testbenches on both builds |
 | FP32 and INT32 accumulator with forwarding, ownership and row-group drain | built, unit testbench on both builds |
 | Region scoreboard and concurrent engine commands | not built |
 | Operands in memory, batching, transposes, block scales, FP matmul at the top level | not built |
@@ -80,7 +80,7 @@ It runs `make lint` (Verilator -Wall and slang on both builds), `make test`
 (unit testbenches and top-level tests on both builds) and `make elab`
 (Yosys with read_slang on both builds, checking for latches, combinational
 loops and undriven or multiply driven nets). Each target fails when a tool
-it needs is missing. `make test-<unit>` runs one unit testbench.
+it needs is missing. `make test-<unit>` runs one unit testbench. The large build's array test and top-level tests take about 10 minutes to build each and run outside CI: `make test-array-large` and `make test-top-large`.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang and
 Verible, as installed on the flow machines. `.ci/run` installs the Debian
