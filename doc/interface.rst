@@ -500,9 +500,14 @@ result to the scratchpad.
 Each value x is converted to FP32, multiplied by the channel scale, added
 to the bias, replaced by exp(x - v) with sub_exp (v the row value) or by
 the special function, multiplied by 1/v with normalize, and converted to
-out_fmt. row_max and row_sum reduce the values after these steps, in the
-order given under numerics. The design as built fails post-process
-commands with cause FIELD (doc/known_issues.rst).
+out_fmt. sub_exp and a special function other than 0 are exclusive, and so
+are row_max and row_sum (FIELD otherwise). x - v, the product with 1/v and
+every other step are rounded FP32 operations, and 1/v is the special
+function unit's reciprocal of v, taken once per row. The destination is
+always written. row_max and row_sum reduce the FP32 values after every
+step and before conversion to out_fmt, in the order given under numerics,
+and write one FP32 result per row at ``red_addr + 4 row``. The design as
+built fails post-process commands with cause FIELD (doc/known_issues.rst).
 
 Semaphore wait and signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -759,6 +764,50 @@ largest finite value of the format with the sign of the value, and NaN
 gives 0 for INT8. In NaN mode (ovf_nan = 1) an overflow gives NaN for E4M3
 and INT8 (0x80 for INT8) and infinity for E5M2 and BF16, and FP32 keeps
 IEEE overflow to infinity.
+
+Conversion details. An infinite value counts as an overflow. FP32 output in
+saturate mode replaces an infinity with the largest finite value of its
+sign. Overflow is decided after rounding with an unbounded exponent, so
+E4M3 overflows above 464 and E5M2 at or above 61,440. Results below the
+smallest normal of a format round into its subnormals and then to zero,
+keeping the sign. -0 stays -0 in every FP format and gives 0 for INT8.
+INT8 rounds to the nearest integer, ties to even, and overflows outside
+-128 to 127. Every NaN output is positive and canonical.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Largest finite
+     - NaN code
+   * - FP32
+     - 0x7F7FFFFF
+     - 0x7FC00000
+   * - BF16
+     - 0x7F7F
+     - 0x7FC0
+   * - E4M3
+     - 0x7E (448)
+     - 0x7F
+   * - E5M2
+     - 0x7B (57,344)
+     - 0x7E
+   * - INT8
+     - 0x7F (127)
+     - 0x00 in saturate mode, 0x80 in NaN mode
+
+Row reductions. A row is split into chunks of 16 columns, chunk j holding
+columns 16j to 16j + 15, and the columns missing from the last chunk are
+filled with -0 for a sum and -Inf for a maximum. Each chunk is reduced by a
+balanced binary tree, whose first level combines columns 2i and 2i + 1 of
+the chunk. Chunk results are combined into four partial results, chunk j
+into partial j mod 4 in ascending j, each partial starting from its first
+chunk. The row result is (p0 op p1) op (p2 op p3), a missing partial
+counting as the fill value. Sums are rounded FP32 additions. The maximum
+of a NaN and any value is the canonical NaN, and +0 is greater than -0.
+The order is the same on both builds, so their results agree bit for bit.
+
+Output formats.
 
 .. list-table::
    :header-rows: 1

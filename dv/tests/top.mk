@@ -1,6 +1,7 @@
 # top-level acceptance tests on jm_mxu_top
 
-TOP_HARNESS_SRCS := $(abspath $(wildcard dv/harness/*.cpp) dv/model/jm_model.cpp $(wildcard dv/tests/*.cpp))
+TOP_MODEL_SRCS := $(filter-out %_selftest.cpp,$(wildcard dv/model/*.cpp))
+TOP_HARNESS_SRCS := $(abspath $(wildcard dv/harness/*.cpp) $(TOP_MODEL_SRCS) $(wildcard dv/tests/*.cpp))
 TOP_HARNESS_DEPS := $(TOP_HARNESS_SRCS) $(wildcard dv/harness/*.h dv/model/*.h dv/tests/*.h)
 TOP_INCLUDES := -CFLAGS -I$(abspath dv/harness) -CFLAGS -I$(abspath dv/model) -CFLAGS -I$(abspath dv/tests)
 TOP_SVA_F ?= $(SVA_F)
@@ -25,9 +26,9 @@ $(BUILD_DIR)/top-%/jm_top_tb: $(TOP_HARNESS_DEPS) top-force
 	  $(TOP_HARNESS_SRCS) > $(BUILD_DIR)/top-$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/top-$*/build.log; exit 1; }
 
-$(BUILD_DIR)/top-model/jm_model_selftest: dv/model/jm_model_selftest.cpp dv/model/jm_model.cpp dv/model/jm_model.h
+$(BUILD_DIR)/top-model/jm_model_selftest: dv/model/jm_model_selftest.cpp $(TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
 	@mkdir -p $(dir $@)
-	g++ -std=c++17 -O2 -Wall -Idv/model -o $@ dv/model/jm_model_selftest.cpp dv/model/jm_model.cpp
+	g++ -std=c++17 -O2 -Wall -Idv/model -o $@ dv/model/jm_model_selftest.cpp $(TOP_MODEL_SRCS)
 
 top-model-selftest: $(BUILD_DIR)/top-model/jm_model_selftest
 	$(BUILD_DIR)/top-model/jm_model_selftest
