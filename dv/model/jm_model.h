@@ -147,6 +147,9 @@ class Model {
   std::vector<Record> records;
   uint64_t matmuls = 0;
   uint64_t active_rows = 0;
+  // output conversion, channel vectors, special functions and post-process as specified for the
+  // finished design; when false they fail with FIELD as the design is built now
+  bool conversion_built = false;
 
  private:
   bool error_hit(uint64_t addr, uint64_t bytes, uint8_t id, uint8_t* resp) const;
@@ -157,7 +160,14 @@ class Model {
   bool exec_load(const uint8_t* bytes, uint8_t* cause);
   bool exec_store(const uint8_t* bytes, uint8_t* cause);
   void exec_matmul(const uint8_t* bytes);
+  void write_matmul_c(const uint8_t* bytes, const std::vector<uint32_t>& acc, uint8_t kind,
+                      bool undefined);
   void mark_destination_undefined(const uint8_t* bytes);
+  uint8_t check_matmul_output(const uint8_t* bytes, bool range) const;
+  uint8_t check_post(const uint8_t* bytes) const;
+  void exec_post(const uint8_t* bytes);
+  void mark_post_undefined(const uint8_t* bytes);
+  uint32_t spad_read32(uint64_t addr, bool* undefined) const;
   bool write_record(uint32_t slot, uint16_t tag, uint8_t status, uint8_t cause);
   void fail(uint32_t slot, uint16_t tag, uint8_t cause);
   void latch_error(uint8_t cause, uint32_t index, bool addr_known);
