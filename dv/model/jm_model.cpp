@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <sstream>
 
+#include "jm_model_cvt.h"
+
 namespace jm {
 
 namespace {
@@ -441,9 +443,10 @@ uint8_t Model::check_matmul(const uint8_t* bytes) const {
   if (f.a_fmt > 4 || f.b_fmt > 4 || f.out_fmt > 5) return kCauseField;
 
   // what the design as built supports
-  if (f.flags != 0 || f.batch != 1 || f.a_fmt > 1 || f.b_fmt > 1 || f.out_fmt != 0 ||
-      (f.output & 0x60) || f.function != 0)
+  if (f.flags != 0 || f.batch != 1 || f.a_fmt > 1 || f.b_fmt > 1) return kCauseField;
+  if (!conversion_built && (f.out_fmt != 0 || (f.output & 0x60) || f.function != 0))
     return kCauseField;
+  if (check_matmul_output(bytes, false)) return kCauseField;
 
   uint64_t line = cfg.line_bytes;
   uint32_t c_row = f.n * kOutBytes[f.out_fmt];
@@ -456,7 +459,7 @@ uint8_t Model::check_matmul(const uint8_t* bytes) const {
   uint64_t c_end = f.c_addr + uint64_t(f.m - 1) * f.c_stride + c_row;
   if (a_end > cfg.spad_bytes || b_end > cfg.spad_bytes || c_end > cfg.spad_bytes)
     return kCauseRange;
-  return kCauseNone;
+  return check_matmul_output(bytes, true);
 }
 
 uint8_t Model::check_sync(const uint8_t* bytes) const {
@@ -498,8 +501,10 @@ bool Model::execute(uint32_t slot, const uint8_t* bytes, uint8_t* cause) {
       exec_matmul(bytes);
       return true;
     case kOpPost:
-      *cause = kCauseField;
-      return false;
+      *cause = conversion_built ? check_post(bytes) : kCauseField;
+      if (*cause) return false;
+      exec_post(bytes);
+      return true;
     default:
       break;
   }
@@ -628,16 +633,7 @@ void Model::exec_matmul(const uint8_t* bytes) {
     }
   }
 
-  for (uint32_t m = 0; m < f.m; m++) {
-    for (uint32_t n = 0; n < f.n; n++) {
-      uint64_t addr = f.c_addr + uint64_t(m) * f.c_stride + 4ull * n;
-      uint32_t value = c[size_t(m) * f.n + n];
-      for (int i = 0; i < 4; i++) {
-        spad[addr + i] = uint8_t(value >> (8 * i));
-        spad_undefined[addr + i] = undefined;
-      }
-    }
-  }
+  write_matmul_c(bytes, c, a_signed || b_signed ? kKindInt32 : kKindUint32, undefined);
 
   matmuls++;
   uint64_t passes = (f.k + cfg.rows - 1) / cfg.rows;
@@ -675,6 +671,8 @@ void Model::mark_destination_undefined(const uint8_t* bytes) {
       if (dst + row > cfg.spad_bytes) break;
       std::fill_n(spad_undefined.begin() + dst, row, 1);
     }
+  } else if (opcode == kOpPost) {
+    mark_post_undefined(bytes);
   } else if (opcode == kOpSignal && (bytes[1] & 1)) {
     mem_undefined.fill(field(bytes, 16, 8), 1, 4);
   }
