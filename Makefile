@@ -50,6 +50,7 @@ tools:
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tests/top.mk
+-include dv/tests/perf.mk
 
 lint: tools $(foreach build,$(BUILDS),lint-$(build))
 

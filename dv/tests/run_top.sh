@@ -47,5 +47,10 @@ if compgen -G "$dumps/*.meta" > /dev/null; then
   ${PYTHON:-python3} dv/py/gemm_check.py "$dumps" | tee -a "$results" || failed=1
 fi
 
+if compgen -G "$dumps/*.cvt" > /dev/null || compgen -G "$dumps/*.smx" > /dev/null; then
+  ${PYTHON:-python3} dv/py/cvt_check.py "$dumps" | tee -a "$results"
+  [[ ${PIPESTATUS[0]} -eq 0 ]] || failed=1
+fi
+
 echo "top $build: $(grep -c '^PASS' "$results") passed, $(grep -c '^FAIL' "$results") failed, $(grep -c '^KNOWN' "$results") known failures"
 exit $failed

@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# usage: run_perf.sh <build folder> <test list> <build>...
+set -u
+
+folder=$1
+list=$2
+shift 2
+
+report=$folder/perf/report.txt
+mkdir -p "$folder/perf"
+: > "$report"
+
+for build in "$@"; do
+  binary=$folder/top-$build/jm_top_tb
+  while read -r test seed; do
+    [[ -z "$test" || "$test" == \#* ]] && continue
+    log=$folder/perf/$test-$build.log
+    if [[ ! -x "$binary" ]]; then
+      echo "PERF $build $test NOT_MEASURED - the $build testbench was not built" >> "$report"
+      continue
+    fi
+    "$binary" --test "$test" --seed "$seed" --out "$folder/perf" > "$log" 2>&1
+    grep '^PERF ' "$log" >> "$report"
+    result=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
+    if [[ "$result" != PASS* ]]; then
+      echo "PERF $build $test NOT_MEASURED - the test failed, see $log" >> "$report"
+    fi
+  done < "$list"
+done
+
+printf '%-6s %-20s %-13s %-12s %s\n' build name state figure reason
+while read -r _ build name state figure reason; do
+  printf '%-6s %-20s %-13s %-12s %s\n' "$build" "$name" "$state" "$figure" "$reason"
+done < "$report"
+
+echo
+echo "misses:"
+missed=0
+while read -r _ build name state figure reason; do
+  [[ "$state" == MET ]] && continue
+  missed=1
+  echo "  $build $name $state: $reason"
+done < "$report"
+[[ $missed -eq 0 ]] && echo "  none"
+[[ -s "$report" ]] || { echo "no results"; exit 1; }
+exit $missed
