@@ -80,8 +80,9 @@ The state of every test is in ``dv/tests/README.rst``.
        and tanh(-88.5) overflows to -Inf in the quotient form.
      - tanh returns x below 2^-12 and uses 1 - 2/(e^2|x| + 1) for large
        arguments with the sign applied last.
-     - planned: special-function sweep with exponent boundaries, -0,
-       subnormals and saturation
+     - ``make test-sfu`` (``dr6`` run, RTL against the model and the exact
+       results); ``make sfu-accuracy`` (exponent boundaries, -0,
+       subnormals and saturation)
    * - DR-7
      - medium
      - 255 x 255 at K = 65,536 gives 0xFE010000, which a signed conversion
@@ -140,7 +141,8 @@ The state of every test is in ``dv/tests/README.rst``.
      - Two carry-propagate CORDIC iterations in one stage take about
        2.35 ns.
      - One iteration per stage, or two only in the radix-4 redundant form.
-     - planned: make synth timing of the CORDIC stage
+     - ``jm_sfu_stage`` holds one iteration (one 48-bit addition per
+       coordinate); planned: make synth timing of the CORDIC stage
    * - DR-14
      - high
      - A long matmul (command 0) and an independent load (command 1) run

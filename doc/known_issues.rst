@@ -62,6 +62,18 @@ Limits of what is built
      - The split mode uses a shorter weight skew for columns 8 to 15. The
        feeder does not generate FP8 rows yet.
 
+   * - The CORDIC stages of the special-function unit add 48 bits per
+       coordinate, not 32.
+     - Tanh keeps its relative accuracy down to 2^-12 only with 44
+       fraction bits. The wider adder adds about one logic level, and its
+       timing is not measured.
+   * - A special-function lane has 91 stages and about 22,000 flop bits
+       (counted from its stage registers), so the large build's 16 lanes
+       hold about 350,000.
+     - One radix-2 iteration per stage (43 hyperbolic, 30 linear) with a
+       uniform datapath. The radix-4 redundant form would halve the
+       stage count and is not built.
+
 Timing
 ------
 
@@ -128,4 +140,8 @@ Targets
    * - 90% in scratchpad (large) and 80% from memory (both builds)
      - Not measured, ``make perf`` is not built.
    * - 2 ULP and 1 ULP special functions
-     - Not measured, the special-function unit is not built.
+     - Met by the model, which is bit exact to the RTL, with no miss for
+       any of the seven functions (``make sfu-accuracy``). The largest
+       errors are 0.513 ULP for tanh and 1.676 ULP for GELU in FP32, and
+       0.500 ULP in BF16. Results of the RTL inside the engine are not
+       measured, because the post-processor does not use the unit yet.

@@ -10,5 +10,6 @@ rtl/jm_pkg.sv
 -f rtl/array/array.f
 -f rtl/colred/colred.f
 -f rtl/acc/acc.f
+-f rtl/sfu/sfu.f
 -f rtl/vpu/vpu.f
 rtl/jm_mxu_top.sv

@@ -14,3 +14,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/jm_reset_sync.sv"
 
 // write ports of the scratchpad return no data
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jm_mxu_top.sv" -match "*spad_unit_rsp*"
+
+// the SFU packages are read only where jm_sfu is instantiated
+lint_off -rule UNUSEDPARAM -file "*rtl/sfu/jm_sfu_*pkg.sv"

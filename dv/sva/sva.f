@@ -6,3 +6,4 @@ dv/sva/jm_fifo_bind.sv
 -f dv/sva/array.f
 -f dv/sva/feed.f
 -f dv/sva/acc.f
+-f dv/sva/sfu.f

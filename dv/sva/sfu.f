@@ -1,0 +1,2 @@
+dv/sva/jm_sfu_chk.sv
+dv/sva/jm_sfu_bind.sv
