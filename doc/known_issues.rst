@@ -31,7 +31,7 @@ Features not built
      - Not built. Only raw INT32 output is accepted.
    * - Post-process command
      - Not built. Decode fails it with cause FIELD.
-   * - make coverage, formal, synth, pnr, perf, model
+   * - make coverage, formal, synth, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI.
 
@@ -61,6 +61,40 @@ Limits of what is built
        rows, which ``jm_pe_array_chk`` asserts.
      - The split mode uses a shorter weight skew for columns 8 to 15. The
        feeder does not generate FP8 rows yet.
+
+Specification points decided by the model
+-----------------------------------------
+
+The specification is silent or open on the points below. The reference
+model (``dv/model/jm_model_cvt.cpp``, ``dv/model/jm_model_pp.cpp``) takes
+the choice given, and the conversion and post-process tests avoid the cases
+where that choice would decide a result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Choice of the model
+   * - INT8 saturation below -128. The text gives the largest finite value
+       with the sign of the value, which reads as -127.
+     - -128 (0x80), as in DR-7 and so that saturation stays monotonic
+       (-128.4 rounds to -128).
+   * - Sign of the infinity for an E5M2 or BF16 overflow in NaN mode
+     - The sign of the value.
+   * - Post-process with out_fmt INT32
+     - Legal only with INT32 or UINT32 input and without vectors, a
+       function, sub_exp or normalize, as for matmul. The 32 source bits
+       are copied.
+   * - Post-process row strides shorter than a row, and the alignment of
+       row_value_addr, red_addr and vec_addr
+     - Not checked.
+   * - Function codes 8 to 15
+     - FIELD.
+   * - A row sum with a NaN
+     - 0x7FC00000, as for the FP32 accumulation. The text states the
+       canonical NaN for the maximum only.
+   * - Accuracy of the reciprocal used by normalize
+     - Not stated. The softmax bound assumes 2 ULP.
 
    * - The CORDIC stages of the special-function unit add 48 bits per
        coordinate, not 32.
@@ -124,6 +158,13 @@ Verification
    * - Subnormal block sums
      - Only 20 to 30 per seed occur in the array test, so subnormal
        rounding is lightly exercised end to end.
+   * - Conversion and post-process top-level tests (``cvt_*`` and
+       ``pp_*``)
+     - They fail and are listed in ``dv/tests/known_failures.txt``,
+       because decode fails the post-process command and every matmul
+       output other than INT32 with FIELD. ``cvt_dr7_u8_sum`` also needs
+       transposed B, which neither the design nor the model executes. The
+       model results that these tests dump pass ``dv/py/cvt_check.py``.
 
 Targets
 -------
@@ -138,7 +179,14 @@ Targets
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
        512 KiB of operands.
    * - 90% in scratchpad (large) and 80% from memory (both builds)
-     - Not measured, ``make perf`` is not built.
+     - ``make perf`` measures the 512 x 512 x 512 INT8 GEMM with INT8 C in
+       the scratchpad on the large build and has not been run on it. It
+       needs INT8 output, which is not built. The 80% case is printed as
+       not measured, because operands in memory are not built.
+   * - 90% on a reduced 256 x 128 x 256 INT8 GEMM with INT32 C, small
+       build (not the target)
+     - 96.7% (ACTIVE 32,768 in 33,903 cycles of the matmul alone),
+       ``make perf PERF_BUILDS=small``.
    * - 2 ULP and 1 ULP special functions
      - Met by the model, which is bit exact to the RTL, with no miss for
        any of the seven functions (``make sfu-accuracy``). The largest

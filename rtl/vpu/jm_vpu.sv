@@ -11,7 +11,7 @@ module jm_vpu
     input  logic      seq_vpu_drain_valid,
     output logic      seq_vpu_drain_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // output modes are not used by raw INT32 output
+    // scale, bias and narrow formats are not built yet
     input  jm_drain_t seq_vpu_drain,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -21,7 +21,7 @@ module jm_vpu
     input  logic                       acc_vpu_row_valid,
     output logic                       acc_vpu_row_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // row index and kind are for conversion, which is not built yet
+    // row index and last flag are not needed here
     input  jm_cfg#(BUILD)::drain_row_t acc_vpu_row,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -60,6 +60,8 @@ module jm_vpu
   typedef cfg::pp_lanes_t pp_lanes_t;
 
   typedef struct packed {
+    jm_out_fmt_e out_fmt;
+    logic ovf_nan;
     logic [9:0] rows;
     logic [16:0] n_valid;
     logic [LINE_ADDR_W-1:0] line;
@@ -123,9 +125,29 @@ module jm_vpu
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // fp32 output of an fp32 sum, other sums pass raw
+  function automatic logic [31:0] convert(logic [31:0] value, jm_acc_kind_e kind,
+                                          jm_out_fmt_e out_fmt, logic ovf_nan);
+    logic is_nan;
+    logic is_inf;
+
+    is_nan  = (value[30:23] == 8'hFF) && (value[22:0] != '0);
+    is_inf  = (value[30:23] == 8'hFF) && (value[22:0] == '0);
+    convert = value;
+    if (kind == ACC_FP32 && out_fmt == OUT_FP32) begin
+      if (is_nan) begin
+        convert = 32'h7FC0_0000;
+      end else if (is_inf && !ovf_nan) begin
+        convert = {value[31], 31'h7F7F_FFFF};
+      end
+    end
+  endfunction
+
   assign abort = cmd_eng_abort;
 
   // drain queue, addresses kept in lines
+  assign drain_in.out_fmt = seq_vpu_drain.out.out_fmt;
+  assign drain_in.ovf_nan = seq_vpu_drain.out.ovf_nan;
   assign drain_in.rows = seq_vpu_drain.rows;
   assign drain_in.n_valid = seq_vpu_drain.n_valid;
   assign drain_in.line = seq_vpu_drain.c_addr[LINE_OFS_W+:LINE_ADDR_W];
@@ -171,7 +193,14 @@ module jm_vpu
       beat_ctrl.lane_valid[lane] = !empty_drain
           && (32'(beat_q) * LANES + lane < 32'(drain_head.n_valid));
     end
-    beat_lanes.data = acc_vpu_row.data[beat_q*LANES+:LANES];
+    for (int lane = 0; lane < LANES; lane++) begin
+      beat_lanes.data[lane] = convert(
+        acc_vpu_row.data[beat_q*LANES+lane],
+        acc_vpu_row.kind,
+        drain_head.out_fmt,
+        drain_head.ovf_nan
+      );
+    end
     beat_lanes.last = drain_last_beat;
   end
 
