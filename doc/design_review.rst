@@ -38,7 +38,8 @@ The state of every test is in ``dv/tests/README.rst``.
        store traffic has its own DMA queue, served first. Scoreboard
        entries are reserved for the oldest command's tiles.
      - planned: matmul with B in memory and resident A, followed by a load
-       into A and a post-process of C
+       into A; top-level ``pp_dr2_drain`` (post-process commands of C
+       queued behind and between matmuls, small build)
    * - DR-3
      - high
      - SLVERR on burst 5 of a load while a matmul that reads its region
@@ -90,8 +91,8 @@ The state of every test is in ``dv/tests/README.rst``.
      - The signedness travels with the accumulator, and unsigned sums
        convert as unsigned.
      - ``gemm_u8_u8_max_k`` at the largest K the scratchpad holds
-       (sums near 2^29, raw INT32); K = 65,536 and INT8 and FP32 outputs
-       planned
+       (sums near 2^29, raw INT32); top-level ``cvt_dr7_u8_sum``
+       (K = 65,536 with transposed B, INT8 and FP32 outputs)
    * - DR-8
      - critical
      - Large build, FP8, M = N = 512, K = 128: a tile computes in 1,024
@@ -119,7 +120,8 @@ The state of every test is in ``dv/tests/README.rst``.
      - Drain and store proceed in row groups. The first N tile runs in
        64-row sub-tiles behind the arriving A panel, the last tile in
        shorter sub-tiles.
-     - planned: make perf on both builds against 90% and 80%
+     - ``make perf`` (90% in the scratchpad, 80% from memory printed as
+       not measured)
    * - DR-11
      - high
      - Neither build can be laid out, nor the large build synthesized flat,
@@ -135,7 +137,8 @@ The state of every test is in ``dv/tests/README.rst``.
        target with a streaming run.
      - The target stays as written and is listed as missed for capacity.
        The streaming figure is reported beside it under its own name.
-     - planned: make perf prints both lines for the small build
+     - ``make perf`` prints the capacity miss and the streamed figure,
+       which is not measured until operands in memory are built
    * - DR-13
      - medium
      - Two carry-propagate CORDIC iterations in one stage take about

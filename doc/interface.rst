@@ -509,6 +509,22 @@ step and before conversion to out_fmt, in the order given under numerics,
 and write one FP32 result per row at ``red_addr + 4 row``. The design as
 built fails post-process commands with cause FIELD (doc/known_issues.rst).
 
+Softmax accuracy. A softmax taken in three passes (row_max, then sub_exp
+with row_sum and the maximum as row value, then normalize with the sum as
+row value) gives for every element x of a row of N FP32 values a result p
+with
+
+|p - q| <= q (|x - m| + D + T + 16) 2^-24 + 2^-146
+
+where q is the float64 softmax of the row, m the row maximum, D the largest
+|x - m| of the row after FP32 rounding and T = 6 + max(0, ceil(N/64) - 1)
+the number of additions on one path of the row sum. The bound adds the
+relative errors of x - m (|x - m| 2^-24), of exp (4 x 2^-24 for 2 ULP), of
+the row sum (D + 4 + T units of 2^-24 from its terms and its own
+roundings), of the reciprocal (4 units, taken as 2 ULP like exp) and of the
+final product (1 unit), with 3 units for second-order terms. The absolute
+term covers results in the subnormal range.
+
 Semaphore wait and signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
