@@ -501,7 +501,7 @@ bool Model::execute(uint32_t slot, const uint8_t* bytes, uint8_t* cause) {
       exec_matmul(bytes);
       return true;
     case kOpPost:
-      *cause = conversion_built ? check_post(bytes) : kCauseField;
+      *cause = check_post(bytes);
       if (*cause) return false;
       exec_post(bytes);
       return true;

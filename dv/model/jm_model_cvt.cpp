@@ -2,11 +2,7 @@
 
 #include <algorithm>
 
-// the SFU model is optional so that conversion builds without it; special functions then fail
-#if __has_include("jm_sfu_model.h")
 #include "jm_sfu_model.h"
-#define JM_SFU_MODEL 1
-#endif
 
 namespace jm {
 
@@ -276,7 +272,6 @@ uint32_t convert_fp32(uint32_t value, uint8_t out_fmt, bool ovf_nan) {
   return rounded.bits;
 }
 
-#ifdef JM_SFU_MODEL
 bool special_function(uint8_t code, uint32_t x, uint32_t* result) {
   if (code == 0) {
     *result = x;
@@ -296,15 +291,6 @@ bool sfu_reciprocal(uint32_t x, uint32_t* result) {
   *result = sfu_eval(SfuFn::kRecip, x);
   return true;
 }
-#else
-bool special_function(uint8_t code, uint32_t x, uint32_t* result) {
-  *result = x;
-  return code == 0;
-}
-
-bool sfu_exp(uint32_t, uint32_t*) { return false; }
-bool sfu_reciprocal(uint32_t, uint32_t*) { return false; }
-#endif
 
 bool convert_element(uint32_t raw, uint8_t kind, const OutputStep& step, uint32_t scale,
                      uint32_t bias, uint32_t* result) {

@@ -101,6 +101,7 @@ uint8_t Model::check_matmul_output(const uint8_t* bytes, bool range) const {
   bool bias = output & 0x40;
   if (!range) {
     if (function > kLastFunction) return kCauseField;
+    if ((scale || bias) && field(bytes, 58, 3) % cfg.line_bytes) return kCauseField;
     return out_fmt == kOutInt32 && (!integer_inputs || scale || bias || function) ? kCauseField
                                                                                   : kCauseNone;
   }
@@ -148,6 +149,7 @@ void Model::write_matmul_c(const uint8_t* bytes, const std::vector<uint32_t>& ac
 }
 
 uint8_t Model::check_post(const uint8_t* bytes) const {
+  if (!conversion_built) return kCauseField;
   PostFields f = post_fields(bytes);
   if ((f.flags & 0xC0) || (bytes[5] & 0xE0) || bytes[6] || bytes[7]) return kCauseField;
   for (int i = 40; i < 64; i++)
@@ -156,26 +158,28 @@ uint8_t Model::check_post(const uint8_t* bytes) const {
   if (f.function > kLastFunction) return kCauseField;
   if ((f.flags & kPostSubExp) && f.function) return kCauseField;
   if ((f.flags & kPostRowMax) && (f.flags & kPostRowSum)) return kCauseField;
-  // raw INT32 output follows the matmul rule
   bool integer_in = f.in_fmt == kKindInt32 || f.in_fmt == kKindUint32;
-  if (f.out_fmt == kOutInt32 &&
-      (!integer_in || f.function || (f.flags & (kPostSubExp | kPostNormalize | kPostScale | kPostBias))))
-    return kCauseField;
+  if (f.out_fmt == kOutInt32 && (!integer_in || f.function || f.flags)) return kCauseField;
 
   uint32_t line = cfg.line_bytes;
   if (f.src_addr % line || f.dst_addr % line || f.src_stride % line || f.dst_stride % line)
     return kCauseField;
+  bool row_value = f.flags & (kPostSubExp | kPostNormalize);
+  bool reduce = f.flags & (kPostRowMax | kPostRowSum);
+  bool vectors = f.flags & (kPostScale | kPostBias);
+  if ((row_value && f.row_value_addr % 4) || (reduce && f.red_addr % 4) ||
+      (vectors && f.vec_addr % line))
+    return kCauseField;
+  uint64_t src_row = uint64_t(f.cols) * in_bytes(f.in_fmt);
+  uint64_t dst_row = uint64_t(f.cols) * out_bytes(f.out_fmt);
+  if (f.rows > 1 && (f.src_stride < src_row || f.dst_stride < dst_row)) return kCauseField;
 
   uint64_t spad_size = cfg.spad_bytes;
-  uint64_t src_end = uint64_t(f.src_addr) + uint64_t(f.rows - 1) * f.src_stride +
-                     uint64_t(f.cols) * in_bytes(f.in_fmt);
-  uint64_t dst_end = uint64_t(f.dst_addr) + uint64_t(f.rows - 1) * f.dst_stride +
-                     uint64_t(f.cols) * out_bytes(f.out_fmt);
+  uint64_t src_end = uint64_t(f.src_addr) + uint64_t(f.rows - 1) * f.src_stride + src_row;
+  uint64_t dst_end = uint64_t(f.dst_addr) + uint64_t(f.rows - 1) * f.dst_stride + dst_row;
   if (src_end > spad_size || dst_end > spad_size) return kCauseRange;
-  if ((f.flags & (kPostSubExp | kPostNormalize)) && uint64_t(f.row_value_addr) + 4ull * f.rows > spad_size)
-    return kCauseRange;
-  if ((f.flags & (kPostRowMax | kPostRowSum)) && uint64_t(f.red_addr) + 4ull * f.rows > spad_size)
-    return kCauseRange;
+  if (row_value && uint64_t(f.row_value_addr) + 4ull * f.rows > spad_size) return kCauseRange;
+  if (reduce && uint64_t(f.red_addr) + 4ull * f.rows > spad_size) return kCauseRange;
   bool scale = f.flags & kPostScale;
   bool bias = f.flags & kPostBias;
   if ((scale || bias) && vector_layout(f.vec_addr, f.cols, scale, bias, line).end > spad_size)
