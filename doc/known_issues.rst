@@ -177,7 +177,7 @@ Targets
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
-       512 KiB of operands.
+       512 KiB of operands. ``make perf`` prints it as a miss.
    * - 90% in scratchpad (large) and 80% from memory (both builds)
      - ``make perf`` measures the 512 x 512 x 512 INT8 GEMM with INT8 C in
        the scratchpad on the large build and has not been run on it. It
@@ -185,7 +185,7 @@ Targets
        not measured, because operands in memory are not built.
    * - 90% on a reduced 256 x 128 x 256 INT8 GEMM with INT32 C, small
        build (not the target)
-     - 96.7% (ACTIVE 32,768 in 33,903 cycles of the matmul alone),
+     - 96.6% (ACTIVE 32,768 in 33,933 cycles of the matmul alone),
        ``make perf PERF_BUILDS=small``.
    * - 2 ULP and 1 ULP special functions
      - Met by the model, which is bit exact to the RTL, with no miss for
