@@ -74,7 +74,8 @@ The state of every test is in ``dv/tests/README.rst``.
        port.
      - ``make test-acc`` (M = 1, drain after the last column);
        ``make test-pe`` (formats switching row by row); top-level GEMMs
-       with M = 1 (small build); back-to-back FP matmuls planned
+       with M = 1 (small build); top-level ``gemm_fp_back_to_back``
+       (six matmuls of five format pairs with no wait between them)
    * - DR-6
      - medium
      - tanh(2^-40) returns 0 from fixed-point CORDIC, tanh(-0) returns +0,
@@ -101,7 +102,8 @@ The state of every test is in ``dv/tests/README.rst``.
      - Each accumulator half has an ownership flag taken by the sequencer
        and released by the drain. Tile time is max(passes x M, M x C / L).
      - ``make test-acc`` (ownership, drain backpressure); top-level
-       ``gemm_chain`` (small build); short-K FP GEMMs planned
+       ``gemm_chain`` (small build); top-level ``gemm_fp_short_k`` (one
+       pass per tile, M = 513 and 600)
    * - DR-9
      - high
      - Transposed A. One row FIFO of the skew runs empty for a cycle
@@ -166,8 +168,8 @@ The state of every test is in ``dv/tests/README.rst``.
      - Blocks that start at or past K take scale 127 on both operands in
        the feeder, and stored scale bytes past a row's last block are
        never used.
-     - rule in the specification; test planned with FP support (0xFF
-       placed after each scale row)
+     - rule in the specification; top-level ``gemm_fp_dr15`` (FP4 and
+       FP8, M = 2, K = 32, 0xFF after each scale row, both builds)
    * - DR-16
      - medium
      - Command 0 stores scratchpad X to memory P, command 1 loads P into a

@@ -756,6 +756,16 @@ round-to-nearest-even, subnormals kept. Any NaN operand, and the sum of
 opposite infinities, give 0x7FC00000. The order does not depend on the
 build or on tiling, so both builds give the same bits.
 
+Error bound. With B = ceil(K/32) blocks, an FP output element that does
+not overflow differs from the exact sum of its scaled products
+a b 2^(Xa + Xb - 254) by at most
+(B + 1) x 2^-24 x sum |a b 2^(Xa + Xb - 254)| + 2B x 2^-149. The first
+term covers the B block roundings and the B - 1 rounded additions,
+including their second-order terms, for every K up to 65,536. The second
+term allows one FP32 subnormal spacing (2^-149) for each of the 2B
+rounding steps, because a result in the subnormal range has an absolute
+rather than a relative error.
+
 Integer accumulation
 ~~~~~~~~~~~~~~~~~~~~
 

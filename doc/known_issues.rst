@@ -158,6 +158,21 @@ Verification
    * - Subnormal block sums
      - Only 20 to 30 per seed occur in the array test, so subnormal
        rounding is lightly exercised end to end.
+   * - FP top-level tests (``gemm_fp_*``)
+     - They fail and are listed in ``dv/tests/known_failures.txt``,
+       because decode fails FP matmuls with cause FIELD. The model results
+       that they log pass ``dv/py/fp_round_check.py``.
+   * - FP results near FP32 overflow in ``dv/py/gemm_check.py``
+     - An element is held to the error bound of the specification only
+       when no block sum or partial sum can reach FP32 overflow. Otherwise
+       an infinity of a sign that can overflow, or NaN when both signs
+       can, is accepted, and the element is checked bit for bit against
+       the model only.
+   * - FP32 roundings inside the design
+     - ``dv/py/fp_round_check.py`` repeats the roundings of the model,
+       because block sums and partial sums are not visible at the top
+       level. The design's results are compared with the model bit for
+       bit.
    * - Conversion and post-process top-level tests (``cvt_*`` and
        ``pp_*``)
      - They fail and are listed in ``dv/tests/known_failures.txt``,

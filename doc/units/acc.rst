@@ -67,7 +67,7 @@ A later update of the same row reads the macros before the earlier result is wri
 Ownership and drain
 ~~~~~~~~~~~~~~~~~~~
 
-``acc_seq_owned[h]`` is set in the cycle after ``seq_acc_take_valid`` with ``seq_acc_take_half`` = h. A drain waits in a two-entry queue until the update with ``tag.last`` = 1 for its half has been written by the last slice. It then reads rows 0 to ``rows``-1 in order, up to two rows in three cycles, which is faster than the post-processor takes them. Read data stays on the macro outputs until the next read of that half, so the macros serve as the second row buffer behind the ``acc_vpu_row`` register. The half stays owned until its last row has been moved into that register. A drain with ``rows`` = 0 releases its half without sending a row.
+``acc_seq_owned[h]`` is set in the cycle after ``seq_acc_take_valid`` with ``seq_acc_take_half`` = h. A drain waits in a two-entry queue until the update with ``tag.last`` = 1 for its half has been written by the last slice. Split rows of the small build (both formats FP8) update only columns 0 to C/2-1, so their marker is taken from slice C/4-1 instead. A split row and an unsplit row never reach these two slices in the same cycle, because the feeder does not launch a split row 8 cycles after an unsplit one. The drain then reads rows 0 to ``rows``-1 in order, up to two rows in three cycles, which is faster than the post-processor takes them. Read data stays on the macro outputs until the next read of that half, so the macros serve as the second row buffer behind the ``acc_vpu_row`` register. The half stays owned until its last row has been moved into that register. A drain with ``rows`` = 0 releases its half without sending a row.
 
 The first drain row is valid four cycles after the last-row marker has been written, if the drain is already queued. ``kind`` on the drained rows is the kind of the update that carried the marker.
 
@@ -111,4 +111,4 @@ Verification
      - as above
 
 
-``tb_acc`` drives each column with its skew and runs integer tiles with wraparound values, FP32 tiles with zeros, subnormals, infinities and NaN, single-row tiles, spacing of exactly L_ACC, spacing of D to D+3 cycles, mixed tiles, and aborts in mid-tile. Drains are offered with random delay and the scratchpad port drops ready at random. Every drained row is compared with the model, and at every done pulse every byte of the drain is compared with the scratchpad image. A write to a byte outside the current drain is an error. The checkers in ``dv/sva/acc.f`` are compiled in.
+``tb_acc`` drives each column with its skew and runs integer tiles with wraparound values, FP32 tiles with zeros, subnormals, infinities and NaN, single-row tiles, spacing of exactly L_ACC, spacing of D to D+3 cycles, mixed tiles, split tiles of the small build (FP8 updates on columns 0 to C/2-1 only, mixed with other tiles) and aborts in mid-tile. FP32 tiles of the small build that are not split carry E2M1 formats, because an FP8 tag marks a split row there. Drains are offered with random delay and the scratchpad port drops ready at random. Every drained row is compared with the model, and at every done pulse every byte of the drain is compared with the scratchpad image. A write to a byte outside the current drain is an error. The checkers in ``dv/sva/acc.f`` are compiled in.

@@ -1,7 +1,7 @@
 Operand feeder
 ==============
 
-The feeder (``jm_feed``) turns each pass from the sequencer into one weight tile in the PE array and one activation row per row of the tile. Passes enter a four-entry pass queue. Each entry holds the pass and its weight bank, and the bank alternates pass by pass across tiles, commands and aborts. Four agents walk the queue in order: the weight reader, the weight writer, the activation reader and the launcher. An entry is freed when the launcher has launched the last row of its pass.
+The feeder (``jm_feed``) turns each pass from the sequencer into one weight tile in the PE array, one set of B block scales and one activation row per row of the tile. Passes enter a four-entry pass queue. Each entry holds the pass and its weight bank, and the bank alternates pass by pass across tiles, commands and aborts. Six agents walk the queue in order: the weight walker, the weight writer, the activation walker, the A scale walker, the launcher and, behind the launcher, the A scale picker. An entry is freed when the launcher has launched the last row of its pass.
 
 .. list-table::
    :header-rows: 1
@@ -9,31 +9,95 @@ The feeder (``jm_feed``) turns each pass from the sequencer into one weight tile
    * - Module
      - Contents
    * - ``jm_feed``
-     - pass queue, weight writer, bank state
+     - pass queue, bank state, the three scratchpad readers
+   * - ``jm_feed_walk``
+     - line address generator of one reader, scale groups first, then data rows
    * - ``jm_feed_reader``
-     - scratchpad line reader with credits and a landing buffer, one for weights and one for activations
+     - scratchpad line reader with credits and a landing buffer of whole lines
+   * - ``jm_feed_pick``
+     - scale group assembly from landed lines
+   * - ``jm_feed_wt``
+     - weight writer, B scale collection, split-mode write rules
    * - ``jm_feed_launch``
      - launch decision, accumulator update spacing, launch register
    * - ``jm_feed_skew``
      - folded skew delay lines
+   * - ``jm_feed_pkg``
+     - line metadata and format helpers
+
+
+Pass shapes
+-----------
+
+The formats of a pass set its shape. FP8 on the small build runs the array as two 16 x 8 halves (split mode), so its pass covers 32 values of K on 8 columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Formats
+     - K per pass
+     - Columns
+     - Blocks per pass
+     - B rows per array row
+   * - INT8 and UINT8
+     - R
+     - C
+     - none
+     - 1
+   * - FP8, large build
+     - R
+     - C
+     - 2
+     - 1
+   * - FP8, small build
+     - 2R
+     - C/2
+     - 1
+     - 2 (rows r and r + R)
+   * - E2M1
+     - 2R
+     - C
+     - 4 large, 1 small
+     - 2 (rows 2r and 2r + 1)
 
 
 Scratchpad reads
 ----------------
 
-Each reader issues one line read per row, from a registered request. The weight reader reads rows k < k_valid of B at ``b_addr + k * b_stride``, and the activation reader reads rows m < rows of A at ``a_addr + m * a_stride``. In the large build a row is a whole 64-byte line. In the small build it is the 16-byte half of a 32-byte line selected by address bit 4. A reader holds 8 credits, which cover its request register, its reads in flight and its landing buffer of 8 rows. Read data therefore always has room when it returns, 4 cycles (SPAD_RD_LAT) after the request was accepted. Requests may wait on ready for any number of cycles.
+Each of the three ports (``SPAD_FEED_ACT``, ``SPAD_FEED_WT``, ``SPAD_FEED_SCALE``) has a walker that generates line addresses and a reader that issues one line read per cycle from a registered request. A reader holds 8 credits, which cover its request register, its reads in flight and its landing buffer of 8 lines. Read data therefore always has room when it returns, 4 cycles (SPAD_RD_LAT) after the request was accepted. Requests may wait on ready for any number of cycles. Every landed line keeps the byte offset of its row, so the consumers select the bytes they need.
+
+The activation walker reads rows m < rows of A at ``a_addr + m * a_stride``. The weight walker first reads the B scale groups of the pass and then rows k < k_valid of B at ``b_addr + k * b_stride``. In split mode it reads row r and then row r + R before moving to row r + 1, so that the writer receives the two rows of one array row back to back. The A scale walker reads one scale group per row when the pass is ``a_scaled``.
+
+A scale group is the one to four bytes of a row (A) or column (B) for the blocks of the pass that start below K. Group i of a pass starts at ``scale_addr + i * scale_stride``, where scale_stride is ceil(K/32). A group that crosses a line boundary reads both lines. A line already read for the previous group of the same pass is not read again, so several rows can share one line read. The picker (``jm_feed_pick``) holds the last two lines, walks the same addresses and takes a new line from the landing buffer only when a group needs one. It returns one group per cycle, and bytes of blocks that start at or past K are returned as 0x7F without being read.
 
 Weight loading
 --------------
 
-The weight writer presents array rows 0 to R-1 of a pass on ``feed_array_wt``, one per cycle while data is available. Row k, column n carries B[k0+k][n0+n], and rows at or past k_valid and columns at or past n_valid carry zero. Rows past k_valid need no read. A bank can be written from the cycle after the last row of the previous pass on that bank was launched. The last write marks the bank loaded, and the first row of the pass can be launched in the next cycle. Weights of the next pass thus load while the current pass streams, and a pass of at least R rows hides the whole load.
+The weight writer collects the B scale groups of a pass into a register of C groups, with 0x7F for columns at or past n_valid and for passes without b_scaled. It then presents array rows 0 to R-1 on ``feed_array_wt``, one per cycle while data is available. Paired passes take two cycles per array row, because both B rows arrive through the one weight port. The register bytes are as follows (n0 and k0 are the origin of the pass, and B rows at or past k_valid and columns at or past n_valid give zero):
 
-B block scales are not read yet (``feed_colred_bscale.valid`` is 0). When they are, the scales of a pass are presented in the cycle of its last weight write with the same bank, so they obey the launch-time rule of the weights.
+.. list-table::
+   :header-rows: 1
+
+   * - Formats
+     - Row r, column n
+   * - INT8, large-build FP8
+     - B[k0 + r][n0 + n]
+   * - E2M1
+     - low nibble B[k0 + 2r][n0 + n], high nibble B[k0 + 2r + 1][n0 + n]
+   * - small-build FP8, n < C/2
+     - B[k0 + r][n0 + n]
+   * - small-build FP8, n >= C/2
+     - B[k0 + R + r][n0 + n - C/2]
+
+
+A bank can be written from the cycle after the last row of the previous pass on that bank was launched. The B scales are presented on ``feed_colred_bscale`` in the cycle of the first weight write, with the same bank, so they follow the launch-time rule of the weights. The last write marks the bank loaded, and the first row of the pass can be launched in the next cycle. Weights of the next pass thus load while the current pass streams.
+
+In the small build the writer keeps two rules of the split mode. An FP8 weight write to a bank waits until 8 cycles after the last unsplit row on that bank was launched, and an FP8 write to row r is not made exactly 8 cycles after a write of another format to row r.
 
 Row launch
 ----------
 
-The launcher decides once per cycle. It launches the next row of its pass when the weights of the pass are loaded, the activation row is in the landing buffer and the spacing rule below holds. Otherwise it launches an invalid row (valid 0, data and tag 0). Elements at or past k_valid are launched as zero. The launch register presents the row in cycle t, the cycle after the decision. ``feed_array_tag`` carries the row control unskewed in cycle t, and array row k receives its element on ``feed_array_act[k]`` in cycle t + d(k).
+The launcher decides once per cycle. It launches the next row of its pass when the weights of the pass are loaded, the activation row is in the landing buffer, the row's A scale group is ready (``a_scaled`` passes only) and the spacing rules below hold. Otherwise it launches an invalid row (valid 0, data and tag 0). The launch register presents the row in cycle t, the cycle after the decision. ``feed_array_tag`` carries the row control unskewed in cycle t, and array row k receives its element on ``feed_array_act[k]`` in cycle t + d(k).
 
 .. list-table::
    :header-rows: 1
@@ -46,12 +110,16 @@ The launcher decides once per cycle. It launches the next row of its pass when t
      - R-1-k
 
 
-The pass tag holds a_fmt, b_fmt, the accumulator half, the row index m, first (set on every row of the first pass of a tile) and last (set only on the last row of the last pass of a tile). A scales are 0x7F. ``split_data`` is 0. ``feed_regs_row_launch`` is asserted in every cycle that presents a valid row.
+Array row k carries A[m][k0 + k] for INT8 and FP8, and the byte of A elements k0 + 2k (low nibble) and k0 + 2k + 1 (high nibble) for E2M1. In split mode ``split_data`` of row k carries A[m][k0 + R + k] with the same delay. Every element at or past k_valid, nibbles included, is launched as zero, so a partial last block contributes nothing on either operand.
+
+The pass tag holds a_fmt, b_fmt, the accumulator half, the row index m, first (set on every row of the first pass of a tile) and last (set only on the last row of the last pass of a tile). ``a_scale`` holds the row's scale group, 0x7F for passes without a_scaled. ``feed_regs_row_launch`` is asserted in every cycle that presents a valid row.
 
 Update spacing
 --------------
 
 Row m of a pass other than the first of its tile is launched at least L_ACC (24) cycles after row m of the pass before. The launcher counts the valid rows launched in the last L_ACC-1 cycles and launches a row of a later pass only while that count is below the row count of the pass. Passes of 24 rows or more are never held by this rule. Shorter passes are padded with invalid rows.
+
+In the small build a split row is not launched exactly 8 cycles after an unsplit row, because both would reach column C/2 in the same cycle. The launcher inserts an invalid row instead, which can only happen where a command of another format ends.
 
 Timing
 ------
@@ -61,21 +129,23 @@ Timing
 
    * - Quantity
      - Value
-   * - Pass handshake to its first row at the array edge, bank idle, no stalls
+   * - Pass handshake to its first row at the array edge, bank idle, no stalls, unscaled INT8
      - R + 8 cycles
-   * - Launch rate with no scratchpad stalls and passes of at least R and 24 rows
+   * - Launch rate with no scratchpad stalls and passes of at least 24 rows and of at least the weight load
      - one row per cycle, no bubble between passes of a tile
+   * - Weight load of a pass
+     - R cycles, 2R for E2M1 and small-build FP8, plus one cycle per B scale line
    * - First weight write of a pass after the last row of the previous pass on its bank
-     - 1 cycle
+     - 1 cycle (8 for an FP8 load after unsplit rows, small build)
    * - First row of a pass after its last weight write
      - 1 cycle
    * - Pass queue
      - 4 passes
    * - Landing buffers
-     - 8 rows each
+     - 8 lines each
 
 
 Abort
 -----
 
-While ``cmd_eng_abort`` is asserted, the pass queue, landing buffers and bank state are cleared, no request is issued and only invalid rows are launched. Reads already accepted are marked dropped, and their data is discarded when it returns. ``feed_seq_idle`` is asserted when the pass queue is empty, no request is held and no read is in flight.
+While ``cmd_eng_abort`` is asserted, the pass queue, landing buffers, pickers and bank state are cleared, no request is issued and only invalid rows are launched. Reads already accepted are marked dropped, and their data is discarded when it returns. ``feed_seq_idle`` is asserted when the pass queue is empty, no request is held and no read is in flight.

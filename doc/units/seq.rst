@@ -1,7 +1,7 @@
 GEMM sequencer
 ==============
 
-The sequencer (``jm_seq``) expands one decoded matmul into accumulator tiles and K passes. It walks N tiles of C columns in the outer loop, M tiles of up to 512 rows (one accumulator half) inside, and K passes of R elements innermost in ascending K. A tile takes the next accumulator half, and the halves alternate take by take across commands and aborts. Before the first pass of a tile the sequencer waits until ``acc_seq_owned`` of that half is 0 and then asserts ``seq_acc_take_valid`` for one cycle. Addresses advance by additions and shifts only.
+The sequencer (``jm_seq``) expands one decoded matmul into accumulator tiles and K passes. It walks N tiles in the outer loop, M tiles of up to 512 rows (one accumulator half) inside, and K passes innermost in ascending K. A pass covers R values of K (INT8, large-build FP8) or 2R (E2M1, small-build FP8), and an N tile covers C columns, C/2 for small-build FP8. A tile takes the next accumulator half, and the halves alternate take by take across commands and aborts. Before the first pass of a tile the sequencer waits until ``acc_seq_owned`` of that half is 0 and then asserts ``seq_acc_take_valid`` for one cycle. Addresses advance by additions and shifts only.
 
 Passes
 ------
@@ -14,15 +14,21 @@ One pass per cycle can be handed to the feeder.
    * - Field
      - Value
    * - a_addr
-     - address of A[m0][k0]
+     - address of A[m0][k0] (byte k0/2 of the row at E2M1)
    * - b_addr
-     - address of B[k0][n0]
+     - address of B[k0][n0] (byte n0/2 of the row at E2M1)
+   * - a_scale_addr
+     - a_scale_addr + m0 * S + k0/32
+   * - b_scale_addr
+     - b_scale_addr + n0 * S + k0/32
+   * - scale_stride
+     - S = ceil(K/32)
    * - rows
      - min(512, M - m0)
    * - k_valid
-     - min(R, K - k0)
+     - min(K per pass, K - k0)
    * - n_valid
-     - min(C, N - n0)
+     - min(N tile, N - n0)
    * - half
      - half taken for the tile
    * - first
@@ -31,7 +37,7 @@ One pass per cycle can be handed to the feeder.
      - last pass of the tile
 
 
-Strides and formats are copied from the command.
+Strides, formats and the scale flags are copied from the command. The shape of the command (K per pass, N tile and the address steps) is fixed when the command is accepted, and C moves by 4 bytes per column.
 
 Drains and completion
 ---------------------

@@ -5,6 +5,7 @@
 #include <sstream>
 
 #include "jm_model_cvt.h"
+#include "jm_model_fp.h"
 
 namespace jm {
 
@@ -74,6 +75,8 @@ struct MatmulFields {
   uint32_t a_stride;
   uint32_t b_stride;
   uint32_t c_stride;
+  uint32_t a_scale_addr;
+  uint32_t b_scale_addr;
 };
 
 MatmulFields matmul_fields(const uint8_t* bytes) {
@@ -94,7 +97,30 @@ MatmulFields matmul_fields(const uint8_t* bytes) {
   f.a_stride = uint32_t(field(bytes, 34, 3));
   f.b_stride = uint32_t(field(bytes, 37, 3));
   f.c_stride = uint32_t(field(bytes, 40, 3));
+  f.a_scale_addr = uint32_t(field(bytes, 52, 3));
+  f.b_scale_addr = uint32_t(field(bytes, 55, 3));
   return f;
+}
+
+constexpr uint8_t kFlagAScaled = 0x20;
+constexpr uint8_t kFlagBScaled = 0x40;
+
+bool legal_pair(uint8_t a_fmt, uint8_t b_fmt) {
+  if (a_fmt <= kFmtUint8) return b_fmt <= kFmtUint8;
+  if (a_fmt == kFmtE2m1) return b_fmt == kFmtE2m1;
+  return b_fmt == kFmtE4m3 || b_fmt == kFmtE5m2;
+}
+
+// bytes of one stored row of count elements
+uint64_t stored_row(uint8_t format, uint32_t count) {
+  return format == kFmtE2m1 ? (uint64_t(count) + 1) / 2 : count;
+}
+
+uint8_t element_code(const std::vector<uint8_t>& spad, uint8_t format, uint64_t row_addr,
+                     uint32_t index) {
+  if (format != kFmtE2m1) return spad[row_addr + index];
+  uint8_t byte = spad[row_addr + index / 2];
+  return index & 1 ? byte >> 4 : byte & 0xF;
 }
 
 const uint32_t kOutBytes[6] = {4, 4, 2, 1, 1, 1};
@@ -441,10 +467,14 @@ uint8_t Model::check_matmul(const uint8_t* bytes) const {
   if ((f.flags & 0x80) || (f.output & 0x80) || (f.function & 0xF0) || bytes[7] != 0)
     return kCauseField;
   if (f.a_fmt > 4 || f.b_fmt > 4 || f.out_fmt > 5) return kCauseField;
+  if (!legal_pair(f.a_fmt, f.b_fmt)) return kCauseField;
+  bool fp = is_fp_format(f.a_fmt);
+  if (!fp && (f.flags & (kFlagAScaled | kFlagBScaled))) return kCauseField;
+  if (fp && f.out_fmt == 0) return kCauseField;
 
   // what the design as built supports
-  if (f.flags != 0 || f.batch != 1 || f.a_fmt > 1 || f.b_fmt > 1) return kCauseField;
-  if (!conversion_built && (f.out_fmt != 0 || (f.output & 0x60) || f.function != 0))
+  if ((f.flags & 0x1F) || f.batch != 1 || (fp && !fp_built && !conversion_built)) return kCauseField;
+  if (!conversion_built && (f.out_fmt != (fp ? 1 : 0) || (f.output & 0x60) || f.function != 0))
     return kCauseField;
   if (check_matmul_output(bytes, false)) return kCauseField;
 
@@ -452,13 +482,18 @@ uint8_t Model::check_matmul(const uint8_t* bytes) const {
   uint32_t c_row = f.n * kOutBytes[f.out_fmt];
   if (f.a_addr % line || f.b_addr % line || f.c_addr % line) return kCauseField;
   if (f.a_stride % line || f.b_stride % line || f.c_stride % line) return kCauseField;
-  if (f.a_stride < f.k || f.b_stride < f.n || f.c_stride < c_row) return kCauseField;
+  uint64_t a_row = stored_row(f.a_fmt, f.k);
+  uint64_t b_row = stored_row(f.b_fmt, f.n);
+  if (f.a_stride < a_row || f.b_stride < b_row || f.c_stride < c_row) return kCauseField;
 
-  uint64_t a_end = f.a_addr + uint64_t(f.m - 1) * f.a_stride + f.k;
-  uint64_t b_end = f.b_addr + uint64_t(f.k - 1) * f.b_stride + f.n;
+  uint64_t a_end = f.a_addr + uint64_t(f.m - 1) * f.a_stride + a_row;
+  uint64_t b_end = f.b_addr + uint64_t(f.k - 1) * f.b_stride + b_row;
   uint64_t c_end = f.c_addr + uint64_t(f.m - 1) * f.c_stride + c_row;
   if (a_end > cfg.spad_bytes || b_end > cfg.spad_bytes || c_end > cfg.spad_bytes)
     return kCauseRange;
+  uint64_t blocks = (f.k + kBlockK - 1) / kBlockK;
+  if ((f.flags & kFlagAScaled) && f.a_scale_addr + f.m * blocks > cfg.spad_bytes) return kCauseRange;
+  if ((f.flags & kFlagBScaled) && f.b_scale_addr + f.n * blocks > cfg.spad_bytes) return kCauseRange;
   return check_matmul_output(bytes, true);
 }
 
@@ -599,45 +634,68 @@ bool Model::exec_store(const uint8_t* bytes, uint8_t* cause) {
 
 void Model::exec_matmul(const uint8_t* bytes) {
   MatmulFields f = matmul_fields(bytes);
-  bool a_signed = f.a_fmt == 0;
-  bool b_signed = f.b_fmt == 0;
+  bool fp = is_fp_format(f.a_fmt);
   bool undefined = false;
 
-  std::vector<int32_t> a(size_t(f.m) * f.k);
-  std::vector<int32_t> b(size_t(f.k) * f.n);
+  // gather operand codes
+  std::vector<uint8_t> a(size_t(f.m) * f.k);
+  std::vector<uint8_t> b(size_t(f.k) * f.n);
   for (uint32_t m = 0; m < f.m; m++) {
-    for (uint32_t k = 0; k < f.k; k++) {
-      uint64_t addr = f.a_addr + uint64_t(m) * f.a_stride + k;
-      uint8_t raw = spad[addr];
-      undefined |= spad_undefined[addr] != 0;
-      a[size_t(m) * f.k + k] = a_signed ? int32_t(int8_t(raw)) : int32_t(raw);
-    }
+    uint64_t row = f.a_addr + uint64_t(m) * f.a_stride;
+    for (uint64_t i = 0; i < stored_row(f.a_fmt, f.k); i++) undefined |= spad_undefined[row + i] != 0;
+    for (uint32_t k = 0; k < f.k; k++) a[size_t(m) * f.k + k] = element_code(spad, f.a_fmt, row, k);
   }
   for (uint32_t k = 0; k < f.k; k++) {
-    for (uint32_t n = 0; n < f.n; n++) {
-      uint64_t addr = f.b_addr + uint64_t(k) * f.b_stride + n;
-      uint8_t raw = spad[addr];
-      undefined |= spad_undefined[addr] != 0;
-      b[size_t(k) * f.n + n] = b_signed ? int32_t(int8_t(raw)) : int32_t(raw);
-    }
+    uint64_t row = f.b_addr + uint64_t(k) * f.b_stride;
+    for (uint64_t i = 0; i < stored_row(f.b_fmt, f.n); i++) undefined |= spad_undefined[row + i] != 0;
+    for (uint32_t n = 0; n < f.n; n++) b[size_t(k) * f.n + n] = element_code(spad, f.b_fmt, row, n);
   }
 
   std::vector<uint32_t> c(size_t(f.m) * f.n, 0);
-  for (uint32_t m = 0; m < f.m; m++) {
-    uint32_t* c_row = &c[size_t(m) * f.n];
-    for (uint32_t k = 0; k < f.k; k++) {
-      int32_t a_value = a[size_t(m) * f.k + k];
-      if (a_value == 0) continue;
-      const int32_t* b_row = &b[size_t(k) * f.n];
-      for (uint32_t n = 0; n < f.n; n++) c_row[n] += uint32_t(a_value * b_row[n]);
+  uint8_t kind;
+  if (fp) {
+    FpGemm gemm{f.a_fmt, f.b_fmt, f.m, f.n, f.k, std::move(a), std::move(b), {}, {}};
+    uint64_t scale_bytes_a = uint64_t(f.m) * gemm.blocks();
+    uint64_t scale_bytes_b = uint64_t(f.n) * gemm.blocks();
+    if (f.flags & kFlagAScaled) {
+      gemm.a_scale.assign(spad.begin() + f.a_scale_addr, spad.begin() + f.a_scale_addr + scale_bytes_a);
+      for (uint64_t i = 0; i < scale_bytes_a; i++) undefined |= spad_undefined[f.a_scale_addr + i] != 0;
     }
+    if (f.flags & kFlagBScaled) {
+      gemm.b_scale.assign(spad.begin() + f.b_scale_addr, spad.begin() + f.b_scale_addr + scale_bytes_b);
+      for (uint64_t i = 0; i < scale_bytes_b; i++) undefined |= spad_undefined[f.b_scale_addr + i] != 0;
+    }
+    std::FILE* log = fp_log_path.empty() ? nullptr : std::fopen(fp_log_path.c_str(), "a");
+    c = fp_gemm(gemm, log);
+    if (log) std::fclose(log);
+    kind = kKindFp32;
+  } else {
+    bool a_signed = f.a_fmt == kFmtInt8;
+    bool b_signed = f.b_fmt == kFmtInt8;
+    for (uint32_t m = 0; m < f.m; m++) {
+      uint32_t* c_row = &c[size_t(m) * f.n];
+      for (uint32_t k = 0; k < f.k; k++) {
+        uint8_t raw_a = a[size_t(m) * f.k + k];
+        int32_t a_value = a_signed ? int32_t(int8_t(raw_a)) : int32_t(raw_a);
+        if (a_value == 0) continue;
+        const uint8_t* b_row = &b[size_t(k) * f.n];
+        for (uint32_t n = 0; n < f.n; n++) {
+          int32_t b_value = b_signed ? int32_t(int8_t(b_row[n])) : int32_t(b_row[n]);
+          c_row[n] += uint32_t(a_value * b_value);
+        }
+      }
+    }
+    kind = a_signed || b_signed ? kKindInt32 : kKindUint32;
   }
+  write_matmul_c(bytes, c, kind, undefined);
 
-  write_matmul_c(bytes, c, a_signed || b_signed ? kKindInt32 : kKindUint32, undefined);
-
+  // one valid row per M row, pass and N tile
   matmuls++;
-  uint64_t passes = (f.k + cfg.rows - 1) / cfg.rows;
-  uint64_t n_tiles = (f.n + cfg.cols - 1) / cfg.cols;
+  bool wide_pass = f.a_fmt == kFmtE2m1 || (fp && cfg.build == 1);
+  uint64_t k_per_pass = wide_pass ? 2 * cfg.rows : cfg.rows;
+  uint64_t n_tile = fp && f.a_fmt != kFmtE2m1 && cfg.build == 1 ? 8 : cfg.cols;
+  uint64_t passes = (f.k + k_per_pass - 1) / k_per_pass;
+  uint64_t n_tiles = (f.n + n_tile - 1) / n_tile;
   active_rows += uint64_t(f.m) * passes * n_tiles;
 }
 

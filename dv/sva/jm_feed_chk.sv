@@ -91,7 +91,11 @@ module jm_feed_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) feed_regs_row_launch == row_valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !feed_colred_bscale.valid);
+  // B scales go with row 0 of a weight load, into the same bank
+  assert property (@(posedge clk) disable iff (!rst_n) feed_colred_bscale.valid |->
+      (feed_array_wt.valid && (feed_array_wt.row == '0)
+      && (feed_array_wt.bank == feed_colred_bscale.bank)))
+  else $error("B scales presented apart from row 0 of their weight load");
 
   // each weight row is written once before row 0 of its pass and not again
   // until the pass has launched
@@ -139,7 +143,7 @@ module jm_feed_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (seq_feed_pass_valid && seq_feed_pass_ready) |-> ((seq_feed_pass.rows != '0)
       && (seq_feed_pass.rows <= 10'(ACC_HALF_ROWS)) && (seq_feed_pass.k_valid != '0)
-      && (seq_feed_pass.k_valid <= 17'(ROWS)) && (seq_feed_pass.n_valid != '0)
+      && (seq_feed_pass.k_valid <= 17'(2 * ROWS)) && (seq_feed_pass.n_valid != '0)
       && (seq_feed_pass.n_valid <= 17'(ROWS))))
   else $error("pass with empty or oversized geometry");
 

@@ -43,8 +43,17 @@ while read -r test seed; do
   echo "$line" | tee -a "$results"
 done < "$list"
 
+# the exit code of the check itself, not that of tee
+python_check() {
+  ${PYTHON:-python3} "$@" | tee -a "$results"
+  [[ ${PIPESTATUS[0]} -eq 0 ]] || failed=1
+}
+
 if compgen -G "$dumps/*.meta" > /dev/null; then
-  ${PYTHON:-python3} dv/py/gemm_check.py "$dumps" | tee -a "$results" || failed=1
+  python_check dv/py/gemm_check.py "$dumps"
+fi
+if grep -q '^gemm_fp_' "$list"; then
+  python_check dv/py/fp_round_check.py "$dumps"
 fi
 
 if compgen -G "$dumps/*.cvt" > /dev/null || compgen -G "$dumps/*.smx" > /dev/null; then

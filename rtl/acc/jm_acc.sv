@@ -45,6 +45,7 @@ module jm_acc
   logic [PAIRS-1:0] slice_wr_half;
   logic [PAIRS-1:0] slice_wr_last;
   jm_acc_kind_e [PAIRS-1:0] slice_wr_kind;
+  logic [PAIRS-1:0] slice_wr_split;
   logic [PAIRS-1:0][63:0] slice_rd_data;
 
   logic upd_arriving;
@@ -56,6 +57,8 @@ module jm_acc
   jm_acc_kind_e [ACC_HALVES-1:0] kind_q;
   logic marker_set;
   logic marker_half;
+  logic marker_split;
+  jm_acc_kind_e marker_kind;
 
   logic drain_head_valid;
   logic drain_head_ready;
@@ -102,7 +105,8 @@ module jm_acc
         .slice_acc_wr_valid   (slice_wr_valid[pair]),
         .slice_acc_wr_half    (slice_wr_half[pair]),
         .slice_acc_wr_last    (slice_wr_last[pair]),
-        .slice_acc_wr_kind    (slice_wr_kind[pair])
+        .slice_acc_wr_kind    (slice_wr_kind[pair]),
+        .slice_acc_wr_split   (slice_wr_split[pair])
     );
   end
 
@@ -117,9 +121,13 @@ module jm_acc
   assign upd_in_flight = upd_arriving || (slice_busy != '0);
   assign abort_clear = cmd_eng_abort && !upd_in_flight;
 
-  // tile end seen at the write port of the last column
-  assign marker_set = slice_wr_valid[PAIRS-1] && slice_wr_last[PAIRS-1];
-  assign marker_half = slice_wr_half[PAIRS-1];
+  // tile end seen at the write port of the last column, column C/2 - 1 for
+  // split rows because they leave the right half of the array empty
+  assign marker_split = slice_wr_valid[PAIRS/2-1] && slice_wr_last[PAIRS/2-1]
+      && slice_wr_split[PAIRS/2-1];
+  assign marker_set = (slice_wr_valid[PAIRS-1] && slice_wr_last[PAIRS-1]) || marker_split;
+  assign marker_half = marker_split ? slice_wr_half[PAIRS/2-1] : slice_wr_half[PAIRS-1];
+  assign marker_kind = marker_split ? slice_wr_kind[PAIRS/2-1] : slice_wr_kind[PAIRS-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,7 +139,7 @@ module jm_acc
       for (int half = 0; half < ACC_HALVES; half++) begin
         if (marker_set && (marker_half == 1'(half))) begin
           marker_q[half] <= 1'b1;
-          kind_q[half]   <= slice_wr_kind[PAIRS-1];
+          kind_q[half]   <= marker_kind;
         end else if (drain_start && (drain_head.half == 1'(half))) begin
           marker_q[half] <= 1'b0;
         end

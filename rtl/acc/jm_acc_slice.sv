@@ -21,7 +21,8 @@ module jm_acc_slice
     output logic         slice_acc_wr_valid,
     output logic         slice_acc_wr_half,
     output logic         slice_acc_wr_last,
-    output jm_acc_kind_e slice_acc_wr_kind
+    output jm_acc_kind_e slice_acc_wr_kind,
+    output logic         slice_acc_wr_split
 );
 
   typedef jm_cfg#(BUILD) cfg;
@@ -34,6 +35,11 @@ module jm_acc_slice
   localparam int unsigned CHAIN = (CHAIN_RAW < 1) ? 1 : (CHAIN_RAW > BLOCKS_MAX) ? BLOCKS_MAX : CHAIN_RAW;
   localparam int unsigned CHAIN_LAT = CHAIN * ADD_LAT;
   localparam logic [VALUE_W-1:0] NEG_ZERO = 32'h8000_0000;
+  localparam bit SMALL = (BUILD == JM_BUILD_SMALL);
+
+  function automatic logic fp8(jm_in_fmt_e fmt);
+    return (fmt == FMT_E4M3) || (fmt == FMT_E5M2);
+  endfunction
 
   typedef struct packed {
     logic valid;
@@ -41,6 +47,7 @@ module jm_acc_slice
     logic [ACC_ROW_W-1:0] row;
     logic first;
     logic last;
+    logic split;
     jm_acc_kind_e kind;
   } ctrl_t;
 
@@ -114,11 +121,16 @@ module jm_acc_slice
     end else begin
       ctrl_s0.valid <= colred_slice_odd_upd.valid;
       if (colred_slice_odd_upd.valid) begin
-        ctrl_s0.half  <= colred_slice_odd_upd.tag.half;
-        ctrl_s0.row   <= colred_slice_odd_upd.tag.row;
+        ctrl_s0.half <= colred_slice_odd_upd.tag.half;
+        ctrl_s0.row <= colred_slice_odd_upd.tag.row;
         ctrl_s0.first <= colred_slice_odd_upd.tag.first;
-        ctrl_s0.last  <= colred_slice_odd_upd.tag.last;
-        ctrl_s0.kind  <= colred_slice_odd_upd.kind;
+        ctrl_s0.last <= colred_slice_odd_upd.tag.last;
+        ctrl_s0.split <= SMALL && fp8(
+            colred_slice_odd_upd.tag.a_fmt
+        ) && fp8(
+            colred_slice_odd_upd.tag.b_fmt
+        );
+        ctrl_s0.kind <= colred_slice_odd_upd.kind;
       end
       ctrl_s1.valid <= ctrl_s0.valid;
       if (ctrl_s0.valid) begin
@@ -328,5 +340,6 @@ module jm_acc_slice
   assign slice_acc_wr_half  = ctrl_wr.half;
   assign slice_acc_wr_last  = ctrl_wr.last;
   assign slice_acc_wr_kind  = ctrl_wr.kind;
+  assign slice_acc_wr_split = ctrl_wr.split;
 
 endmodule

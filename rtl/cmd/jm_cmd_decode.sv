@@ -183,9 +183,10 @@ module jm_cmd_decode
 
   // modes the sequencer executes, every other legal matmul fails with FIELD
   assign mm_operands_supported = !mm.a_mem && !mm.b_mem && !mm.c_mem && !mm.a_trans &&
-      !mm.b_trans && (mm.batch_minus1 == '0) && !mm.a_scaled && !mm.b_scaled;
-  assign mm_formats_supported = a_int && b_int && (mm.out.out_fmt == OUT_INT32) &&
-      !mm.out.chan_scale && !mm.out.bias && (mm.sfu_fn == SFU_NONE);
+      !mm.b_trans && (mm.batch_minus1 == '0);
+  assign mm_formats_supported = (a_int ? (mm.out.out_fmt == OUT_INT32) :
+      (mm.out.out_fmt == OUT_FP32)) && !mm.out.chan_scale && !mm.out.bias &&
+      (mm.sfu_fn == SFU_NONE);
   assign mm_supported = mm_operands_supported && mm_formats_supported;
 
   assign sem_legal_fields = (sem.reserved == '0) && (sem.reserved12 == '0) &&

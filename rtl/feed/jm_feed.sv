@@ -1,5 +1,6 @@
 module jm_feed
   import jm_pkg::*;
+  import jm_feed_pkg::*;
 #(
     parameter jm_build_e BUILD = JM_BUILD_LARGE
 ) (
@@ -39,23 +40,21 @@ module jm_feed
 
   typedef jm_cfg#(BUILD) cfg;
   localparam int unsigned ROWS = cfg::ROWS;
-  localparam int unsigned COLS = cfg::COLS;
-  localparam int unsigned ROW_IDX_W = cfg::ROW_IDX_W;
+  localparam int unsigned LINE_BITS = 8 * jm_spad_line_bytes(BUILD);
+  localparam int unsigned LINE_ADDR_W = $clog2(jm_spad_bytes(BUILD) / jm_spad_line_bytes(BUILD));
   localparam int unsigned PASS_DEPTH = 4;
   localparam int unsigned PASS_IDX_W = $clog2(PASS_DEPTH);
   localparam int unsigned PTR_W = PASS_IDX_W + 1;
   localparam int unsigned ACT_DEPTH = 8;
   localparam int unsigned WT_DEPTH = 8;
+  localparam int unsigned SCALE_DEPTH = 8;
   localparam int unsigned WT_BANKS = 2;
   localparam int unsigned DIM_W = 17;
 
-  // Bytes per row at INT8 (R equals C). Taken from the build function because
-  // the simulator rejects a class parameter passed on to an instance.
-  localparam int unsigned ROW_BYTES = jm_array_dim(BUILD);
-
   typedef cfg::act_row_t act_row_t;
-  typedef cfg::wt_row_t wt_row_t;
   typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [LINE_BITS-1:0] line_t;
+  typedef logic [LINE_ADDR_W-1:0] line_addr_t;
 
   // queued pass with its weight bank
   typedef struct packed {
@@ -63,45 +62,72 @@ module jm_feed
     jm_pass_t pass;
   } pass_entry_t;
 
-  pass_entry_t                      pass_table_q  [PASS_DEPTH];
-  ptr_t                             wr_ptr_q;
-  ptr_t                             wt_rd_ptr_q;
-  ptr_t                             wt_wr_ptr_q;
-  ptr_t                             act_rd_ptr_q;
-  ptr_t                             launch_ptr_q;
-  logic                             bank_next_q;
-  logic        [ WT_BANKS-1:0]      bank_loaded_q;
-  logic        [ROW_IDX_W-1:0]      wt_row_q;
-  wt_row_t                          wt_q;
+  pass_entry_t                         pass_table_q      [PASS_DEPTH];
+  ptr_t                                wr_ptr_q;
+  ptr_t                                wt_rd_ptr_q;
+  ptr_t                                wt_wr_ptr_q;
+  ptr_t                                act_rd_ptr_q;
+  ptr_t                                scale_rd_ptr_q;
+  ptr_t                                launch_ptr_q;
+  logic                                bank_next_q;
+  logic          [  WT_BANKS-1:0]      bank_loaded_q;
 
-  logic                             pass_push;
+  logic                                pass_push;
   // each agent reads only its own fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
-  pass_entry_t                      wt_rd_entry;
-  pass_entry_t                      wt_wr_entry;
-  pass_entry_t                      act_rd_entry;
+  pass_entry_t                         wt_rd_entry;
+  pass_entry_t                         wt_wr_entry;
+  pass_entry_t                         act_rd_entry;
+  pass_entry_t                         scale_rd_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  pass_entry_t                      launch_entry;
-  logic                             wt_rd_done;
-  logic                             act_rd_done;
-  logic                             launch_done;
-  logic                             wt_rd_idle;
-  logic                             act_rd_idle;
+  pass_entry_t                         launch_entry;
+  logic                                wt_rd_done;
+  logic                                act_rd_done;
+  logic                                scale_rd_done;
+  logic                                wt_wr_done;
+  logic                                launch_done;
+  logic                                wt_rd_idle;
+  logic                                act_rd_idle;
+  logic                                scale_rd_idle;
 
-  logic                             wt_line_valid;
-  logic                             wt_line_pop;
-  logic        [     COLS-1:0][7:0] wt_line;
-  logic                             wt_have;
-  logic                             wt_row_live;
-  logic                             wt_go;
-  logic                             wt_pass_end;
-  logic        [     COLS-1:0]      n_mask;
-  wt_row_t                          wt_next;
+  logic                                wt_req_valid;
+  logic                                wt_req_ready;
+  line_addr_t                          wt_req_line;
+  jm_feed_meta_t                       wt_req_meta;
+  logic                                wt_line_valid;
+  logic                                wt_line_pop;
+  line_t                               wt_line;
+  jm_feed_meta_t                       wt_line_meta;
 
-  logic                             act_row_valid;
-  logic                             act_row_pop;
-  logic        [     ROWS-1:0][7:0] act_row;
-  act_row_t                         launch_row;
+  logic                                act_req_valid;
+  logic                                act_req_ready;
+  line_addr_t                          act_req_line;
+  jm_feed_meta_t                       act_req_meta;
+  logic                                act_row_valid;
+  logic                                act_row_pop;
+  line_t                               act_row;
+  jm_feed_meta_t                       act_row_meta;
+
+  logic                                scale_req_valid;
+  logic                                scale_req_ready;
+  line_addr_t                          scale_req_line;
+  jm_feed_meta_t                       scale_req_meta;
+  logic                                scale_line_valid;
+  logic                                scale_line_pop;
+  line_t                               scale_line;
+  // scale lines carry no offset, the picker computes it
+  /* verilator lint_off UNUSEDSIGNAL */
+  jm_feed_meta_t                       scale_line_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                a_scale_valid;
+  logic                                a_scale_pop;
+  logic          [BLOCKS_MAX-1:0][7:0] a_scale;
+
+  logic                                launch_valid;
+  logic                                launch_go;
+  logic                                launch_split;
+  act_row_t                            launch_row;
+  logic          [      ROWS-1:0][7:0] launch_split_data;
 
   // pass queue
   assign seq_feed_pass_ready = (ptr_t'(wr_ptr_q - launch_ptr_q) != ptr_t'(PASS_DEPTH))
@@ -114,10 +140,11 @@ module jm_feed
     end
   end
 
-  assign wt_rd_entry  = pass_table_q[wt_rd_ptr_q[PASS_IDX_W-1:0]];
-  assign wt_wr_entry  = pass_table_q[wt_wr_ptr_q[PASS_IDX_W-1:0]];
-  assign act_rd_entry = pass_table_q[act_rd_ptr_q[PASS_IDX_W-1:0]];
-  assign launch_entry = pass_table_q[launch_ptr_q[PASS_IDX_W-1:0]];
+  assign wt_rd_entry    = pass_table_q[wt_rd_ptr_q[PASS_IDX_W-1:0]];
+  assign wt_wr_entry    = pass_table_q[wt_wr_ptr_q[PASS_IDX_W-1:0]];
+  assign act_rd_entry   = pass_table_q[act_rd_ptr_q[PASS_IDX_W-1:0]];
+  assign scale_rd_entry = pass_table_q[scale_rd_ptr_q[PASS_IDX_W-1:0]];
+  assign launch_entry   = pass_table_q[launch_ptr_q[PASS_IDX_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,12 +152,14 @@ module jm_feed
       wt_rd_ptr_q <= '0;
       wt_wr_ptr_q <= '0;
       act_rd_ptr_q <= '0;
+      scale_rd_ptr_q <= '0;
       launch_ptr_q <= '0;
     end else if (cmd_eng_abort) begin
       wr_ptr_q <= '0;
       wt_rd_ptr_q <= '0;
       wt_wr_ptr_q <= '0;
       act_rd_ptr_q <= '0;
+      scale_rd_ptr_q <= '0;
       launch_ptr_q <= '0;
     end else begin
       if (pass_push) begin
@@ -139,11 +168,14 @@ module jm_feed
       if (wt_rd_done) begin
         wt_rd_ptr_q <= wt_rd_ptr_q + 1'b1;
       end
-      if (wt_go && wt_pass_end) begin
+      if (wt_wr_done) begin
         wt_wr_ptr_q <= wt_wr_ptr_q + 1'b1;
       end
       if (act_rd_done) begin
         act_rd_ptr_q <= act_rd_ptr_q + 1'b1;
+      end
+      if (scale_rd_done) begin
+        scale_rd_ptr_q <= scale_rd_ptr_q + 1'b1;
       end
       if (launch_done) begin
         launch_ptr_q <= launch_ptr_q + 1'b1;
@@ -160,20 +192,40 @@ module jm_feed
     end
   end
 
-  // weight lines
+  // weight lines, the B scales of a pass ahead of its rows
+  jm_feed_walk #(
+      .BUILD(BUILD)
+  ) u_wt_walk (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (cmd_eng_abort),
+      .pass_valid          (wt_rd_ptr_q != wr_ptr_q),
+      .pass_scale_addr     (wt_rd_entry.pass.b_scale_addr),
+      .pass_scale_stride   (wt_rd_entry.pass.scale_stride),
+      .pass_scale_items    (wt_rd_entry.pass.b_scaled ? wt_rd_entry.pass.n_valid : '0),
+      .pass_scale_count    (feed_blocks(wt_rd_entry.pass.k_valid)),
+      .pass_data_addr      (wt_rd_entry.pass.b_addr),
+      .pass_data_stride    (wt_rd_entry.pass.b_stride),
+      .pass_data_lines     (wt_rd_entry.pass.k_valid),
+      .pass_data_interleave(feed_split(BUILD, wt_rd_entry.pass.a_fmt, wt_rd_entry.pass.b_fmt)),
+      .pass_done           (wt_rd_done),
+      .req_valid           (wt_req_valid),
+      .req_ready           (wt_req_ready),
+      .req_line            (wt_req_line),
+      .req_meta            (wt_req_meta)
+  );
+
   jm_feed_reader #(
       .BUILD(BUILD),
-      .BYTES(ROW_BYTES),
       .DEPTH(WT_DEPTH)
   ) u_wt_reader (
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (cmd_eng_abort),
-      .pass_valid    (wt_rd_ptr_q != wr_ptr_q),
-      .pass_addr     (wt_rd_entry.pass.b_addr),
-      .pass_stride   (wt_rd_entry.pass.b_stride),
-      .pass_lines    (wt_rd_entry.pass.k_valid),
-      .pass_done     (wt_rd_done),
+      .in_valid      (wt_req_valid),
+      .in_ready      (wt_req_ready),
+      .in_line       (wt_req_line),
+      .in_meta       (wt_req_meta),
       .spad_req_valid(feed_spad_wt_valid),
       .spad_req_ready(spad_feed_wt_ready),
       .spad_req      (feed_spad_wt),
@@ -182,23 +234,44 @@ module jm_feed
       .out_valid     (wt_line_valid),
       .out_ready     (wt_line_pop),
       .out_data      (wt_line),
+      .out_meta      (wt_line_meta),
       .idle          (wt_rd_idle)
   );
 
   // activation rows
+  jm_feed_walk #(
+      .BUILD(BUILD)
+  ) u_act_walk (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (cmd_eng_abort),
+      .pass_valid          (act_rd_ptr_q != wr_ptr_q),
+      .pass_scale_addr     ('0),
+      .pass_scale_stride   ('0),
+      .pass_scale_items    ('0),
+      .pass_scale_count    ('0),
+      .pass_data_addr      (act_rd_entry.pass.a_addr),
+      .pass_data_stride    (act_rd_entry.pass.a_stride),
+      .pass_data_lines     (DIM_W'(act_rd_entry.pass.rows)),
+      .pass_data_interleave(1'b0),
+      .pass_done           (act_rd_done),
+      .req_valid           (act_req_valid),
+      .req_ready           (act_req_ready),
+      .req_line            (act_req_line),
+      .req_meta            (act_req_meta)
+  );
+
   jm_feed_reader #(
       .BUILD(BUILD),
-      .BYTES(ROW_BYTES),
       .DEPTH(ACT_DEPTH)
   ) u_act_reader (
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (cmd_eng_abort),
-      .pass_valid    (act_rd_ptr_q != wr_ptr_q),
-      .pass_addr     (act_rd_entry.pass.a_addr),
-      .pass_stride   (act_rd_entry.pass.a_stride),
-      .pass_lines    (DIM_W'(act_rd_entry.pass.rows)),
-      .pass_done     (act_rd_done),
+      .in_valid      (act_req_valid),
+      .in_ready      (act_req_ready),
+      .in_line       (act_req_line),
+      .in_meta       (act_req_meta),
       .spad_req_valid(feed_spad_act_valid),
       .spad_req_ready(spad_feed_act_ready),
       .spad_req      (feed_spad_act),
@@ -207,53 +280,97 @@ module jm_feed
       .out_valid     (act_row_valid),
       .out_ready     (act_row_pop),
       .out_data      (act_row),
+      .out_meta      (act_row_meta),
       .idle          (act_rd_idle)
   );
 
-  // weight writes, R rows per pass into the bank left idle by the launcher
-  assign wt_row_live = (DIM_W'(wt_row_q) < wt_wr_entry.pass.k_valid);
-  assign wt_have = !wt_row_live || wt_line_valid;
-  assign wt_go = (wt_wr_ptr_q != wr_ptr_q) && !bank_loaded_q[wt_wr_entry.bank] && wt_have
-      && !cmd_eng_abort;
-  assign wt_line_pop = wt_go && wt_row_live;
-  assign wt_pass_end = (wt_row_q == ROW_IDX_W'(ROWS - 1));
+  // A block scales, one group per row
+  jm_feed_walk #(
+      .BUILD(BUILD)
+  ) u_scale_walk (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (cmd_eng_abort),
+      .pass_valid          (scale_rd_ptr_q != wr_ptr_q),
+      .pass_scale_addr     (scale_rd_entry.pass.a_scale_addr),
+      .pass_scale_stride   (scale_rd_entry.pass.scale_stride),
+      .pass_scale_items    (scale_rd_entry.pass.a_scaled ? DIM_W'(scale_rd_entry.pass.rows) : '0),
+      .pass_scale_count    (feed_blocks(scale_rd_entry.pass.k_valid)),
+      .pass_data_addr      ('0),
+      .pass_data_stride    ('0),
+      .pass_data_lines     ('0),
+      .pass_data_interleave(1'b0),
+      .pass_done           (scale_rd_done),
+      .req_valid           (scale_req_valid),
+      .req_ready           (scale_req_ready),
+      .req_line            (scale_req_line),
+      .req_meta            (scale_req_meta)
+  );
 
-  always_comb begin
-    for (int n = 0; n < COLS; n++) begin
-      n_mask[n] = (DIM_W'(n) < wt_wr_entry.pass.n_valid);
-    end
-  end
+  jm_feed_reader #(
+      .BUILD(BUILD),
+      .DEPTH(SCALE_DEPTH)
+  ) u_scale_reader (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (cmd_eng_abort),
+      .in_valid      (scale_req_valid),
+      .in_ready      (scale_req_ready),
+      .in_line       (scale_req_line),
+      .in_meta       (scale_req_meta),
+      .spad_req_valid(feed_spad_scale_valid),
+      .spad_req_ready(spad_feed_scale_ready),
+      .spad_req      (feed_spad_scale),
+      .spad_rsp_valid(spad_feed_scale_valid),
+      .spad_rsp      (spad_feed_scale),
+      .out_valid     (scale_line_valid),
+      .out_ready     (scale_line_pop),
+      .out_data      (scale_line),
+      .out_meta      (scale_line_meta),
+      .idle          (scale_rd_idle)
+  );
 
-  always_comb begin
-    wt_next = '0;
-    if (wt_go) begin
-      wt_next.valid = 1'b1;
-      wt_next.bank  = wt_wr_entry.bank;
-      wt_next.row   = wt_row_q;
-      wt_next.b_fmt = wt_wr_entry.pass.b_fmt;
-      for (int n = 0; n < COLS; n++) begin
-        wt_next.data[n] = (wt_row_live && n_mask[n]) ? wt_line[n] : 8'h00;
-      end
-    end
-  end
+  jm_feed_pick #(
+      .BUILD(BUILD)
+  ) u_scale_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(cmd_eng_abort),
+      .pass_scale_addr(launch_entry.pass.a_scale_addr),
+      .pass_scale_stride(launch_entry.pass.scale_stride),
+      .pass_scale_items (launch_valid && launch_entry.pass.a_scaled ?
+          DIM_W'(launch_entry.pass.rows) : '0),
+      .pass_scale_count(feed_blocks(launch_entry.pass.k_valid)),
+      .line_valid(scale_line_valid),
+      .line_pop(scale_line_pop),
+      .line_data(scale_line),
+      .out_valid(a_scale_valid),
+      .out_ready(a_scale_pop),
+      .out_scale(a_scale)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wt_q <= '0;
-    end else begin
-      wt_q <= wt_next;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wt_row_q <= '0;
-    end else if (cmd_eng_abort) begin
-      wt_row_q <= '0;
-    end else if (wt_go) begin
-      wt_row_q <= wt_pass_end ? '0 : wt_row_q + 1'b1;
-    end
-  end
+  // weight writes into the bank left idle by the launcher
+  jm_feed_wt #(
+      .BUILD(BUILD)
+  ) u_wt (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (cmd_eng_abort),
+      .pass_valid        (wt_wr_ptr_q != wr_ptr_q),
+      .pass_bank         (wt_wr_entry.bank),
+      .pass_bank_free    (!bank_loaded_q[wt_wr_entry.bank]),
+      .pass              (wt_wr_entry.pass),
+      .pass_done         (wt_wr_done),
+      .line_valid        (wt_line_valid),
+      .line_pop          (wt_line_pop),
+      .line_data         (wt_line),
+      .line_meta         (wt_line_meta),
+      .launch_go         (launch_go),
+      .launch_bank       (launch_entry.bank),
+      .launch_split      (launch_split),
+      .feed_array_wt     (feed_array_wt),
+      .feed_colred_bscale(feed_colred_bscale)
+  );
 
   // a bank is loaded from its last weight write until its last row is launched
   always_ff @(posedge clk or negedge rst_n) begin
@@ -263,7 +380,7 @@ module jm_feed
       bank_loaded_q <= '0;
     end else begin
       for (int b = 0; b < WT_BANKS; b++) begin
-        if (wt_go && wt_pass_end && (wt_wr_entry.bank == b[0])) begin
+        if (wt_wr_done && (wt_wr_entry.bank == b[0])) begin
           bank_loaded_q[b] <= 1'b1;
         end else if (launch_done && (launch_entry.bank == b[0])) begin
           bank_loaded_q[b] <= 1'b0;
@@ -272,51 +389,47 @@ module jm_feed
     end
   end
 
-  assign feed_array_wt = wt_q;
-
   // launch decision
+  assign launch_valid = (launch_ptr_q != wr_ptr_q);
+
   jm_feed_launch #(
       .BUILD(BUILD)
   ) u_launch (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (cmd_eng_abort),
-      .pass_valid (launch_ptr_q != wr_ptr_q),
-      .pass_bank  (launch_entry.bank),
-      .pass_loaded(bank_loaded_q[launch_entry.bank]),
-      .pass       (launch_entry.pass),
-      .pass_done  (launch_done),
-      .row_valid  (act_row_valid),
-      .row_pop    (act_row_pop),
-      .row_data   (act_row),
-      .launch_row (launch_row)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (cmd_eng_abort),
+      .pass_valid       (launch_valid),
+      .pass_bank        (launch_entry.bank),
+      .pass_loaded      (bank_loaded_q[launch_entry.bank]),
+      .pass             (launch_entry.pass),
+      .pass_done        (launch_done),
+      .row_valid        (act_row_valid),
+      .row_pop          (act_row_pop),
+      .row_data         (act_row),
+      .row_meta         (act_row_meta),
+      .scale_valid      (a_scale_valid),
+      .scale_pop        (a_scale_pop),
+      .scale            (a_scale),
+      .launch_go        (launch_go),
+      .launch_split     (launch_split),
+      .launch_row       (launch_row),
+      .launch_split_data(launch_split_data)
   );
 
   // skew
   jm_feed_skew #(
       .BUILD(BUILD)
   ) u_skew (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .launch_row    (launch_row),
-      .feed_array_act(feed_array_act),
-      .feed_array_tag(feed_array_tag)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .launch_row       (launch_row),
+      .launch_split_data(launch_split_data),
+      .feed_array_act   (feed_array_act),
+      .feed_array_tag   (feed_array_tag)
   );
 
   assign feed_regs_row_launch = launch_row.ctrl.valid;
 
-  // B block scales of a pass are to be presented with its last weight row and
-  // the same bank, which puts them under the launch-time rule of the weights.
-  assign feed_colred_bscale = '0;
-  assign feed_spad_scale_valid = 1'b0;
-  assign feed_spad_scale = '0;
-
-  assign feed_seq_idle = (launch_ptr_q == wr_ptr_q) && wt_rd_idle && act_rd_idle;
-
-  // scale reads are not issued until block scales are supported
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_scale;
-  assign unused_scale = ^{spad_feed_scale_ready, spad_feed_scale_valid, spad_feed_scale};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign feed_seq_idle = (launch_ptr_q == wr_ptr_q) && wt_rd_idle && act_rd_idle && scale_rd_idle;
 
 endmodule

@@ -6,7 +6,11 @@ module jm_feed_skew
     input logic clk,
     input logic rst_n,
 
-    input jm_cfg#(BUILD)::act_row_t launch_row,
+    input jm_cfg#(BUILD)::act_row_t                                 launch_row,
+    // the large build never splits a row
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                     [jm_cfg#(BUILD)::ROWS-1:0][7:0] launch_split_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output jm_cfg#(BUILD)::act_elem_t [jm_cfg#(BUILD)::ROWS-1:0] feed_array_act,
     output jm_cfg#(BUILD)::row_tag_t                             feed_array_tag
@@ -53,14 +57,24 @@ module jm_feed_skew
   end
 
   // folded skew, array row k waits k cycles in the upper half and R-1-k in the lower
+  // the split byte of a row travels beside its element, the large build never splits
+  localparam int unsigned ELEM_W = (BUILD == JM_BUILD_SMALL) ? 16 : 8;
+
   for (genvar k = 0; k < ROWS; k++) begin : g_row
     localparam int unsigned DELAY = (k < ROWS / 2) ? k : ROWS - 1 - k;
-    logic [7:0] data_out;
+    logic [ELEM_W-1:0] elem_in;
+    logic [ELEM_W-1:0] elem_out;
+
+    if (ELEM_W > 8) begin : g_split_in
+      assign elem_in = {launch_split_data[k], launch_row.data[k]};
+    end else begin : g_plain_in
+      assign elem_in = launch_row.data[k];
+    end
 
     if (DELAY == 0) begin : g_direct
-      assign data_out = launch_row.data[k];
+      assign elem_out = elem_in;
     end else begin : g_line
-      logic [7:0] line_q[DELAY];
+      logic [ELEM_W-1:0] line_q[DELAY];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -68,22 +82,27 @@ module jm_feed_skew
             line_q[i] <= '0;
           end
         end else begin
-          line_q[0] <= launch_row.data[k];
+          line_q[0] <= elem_in;
           for (int i = 1; i < DELAY; i++) begin
             line_q[i] <= line_q[i-1];
           end
         end
       end
 
-      assign data_out = line_q[DELAY-1];
+      assign elem_out = line_q[DELAY-1];
     end
 
     assign feed_array_act[k].valid = ctrl_tap[DELAY].valid;
-    assign feed_array_act[k].bank = ctrl_tap[DELAY].bank;
+    assign feed_array_act[k].bank  = ctrl_tap[DELAY].bank;
     assign feed_array_act[k].a_fmt = ctrl_tap[DELAY].a_fmt;
     assign feed_array_act[k].b_fmt = ctrl_tap[DELAY].b_fmt;
-    assign feed_array_act[k].split_data = 8'h00;
-    assign feed_array_act[k].data = data_out;
+    assign feed_array_act[k].data  = elem_out[7:0];
+
+    if (ELEM_W > 8) begin : g_split_out
+      assign feed_array_act[k].split_data = elem_out[ELEM_W-1:8];
+    end else begin : g_plain_out
+      assign feed_array_act[k].split_data = 8'h00;
+    end
   end
 
 endmodule

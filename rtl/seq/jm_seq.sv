@@ -45,12 +45,13 @@ module jm_seq
   localparam int unsigned COLS = cfg::COLS;
   localparam int unsigned DIM_W = 17;
   localparam int unsigned ROWS_LOG2 = $clog2(ROWS);
+  localparam int unsigned COLS_LOG2 = $clog2(COLS);
+  localparam int unsigned BLOCK_LOG2 = $clog2(BLOCK_K);
+  localparam bit SMALL = (BUILD == JM_BUILD_SMALL);
   localparam int unsigned HALF_LOG2 = $clog2(ACC_HALF_ROWS);
   localparam int unsigned DRAIN_DEPTH = 2;
   localparam int unsigned TRACK_DEPTH = 4;
 
-  localparam logic [DIM_W-1:0] ROWS_DIM = DIM_W'(ROWS);
-  localparam logic [DIM_W-1:0] COLS_DIM = DIM_W'(COLS);
   localparam logic [DIM_W-1:0] HALF_DIM = DIM_W'(ACC_HALF_ROWS);
 
   typedef logic [SPAD_ADDR_W-1:0] addr_t;
@@ -68,8 +69,46 @@ module jm_seq
     logic    cmd_last;
   } track_t;
 
+  // pass and tile sizes of one command, in elements, bytes and blocks
+  typedef struct packed {
+    logic [3:0] k_log2;
+    logic [3:0] n_log2;
+    addr_t      a_step;
+    addr_t      b_col_step;
+    logic [2:0] block_step;
+  } shape_t;
+
+  function automatic shape_t command_shape(jm_in_fmt_e a_fmt, jm_in_fmt_e b_fmt);
+    shape_t shape;
+    logic   fp4;
+    logic   fp8;
+    fp4 = (a_fmt == FMT_E2M1);
+    fp8 = (a_fmt == FMT_E4M3 || a_fmt == FMT_E5M2) && (b_fmt == FMT_E4M3 || b_fmt == FMT_E5M2);
+    shape.k_log2 = 4'(ROWS_LOG2);
+    shape.n_log2 = 4'(COLS_LOG2);
+    shape.a_step = addr_t'(ROWS);
+    shape.b_col_step = addr_t'(COLS);
+    if (fp4) begin
+      shape.k_log2 = 4'(ROWS_LOG2 + 1);
+      shape.b_col_step = addr_t'(COLS / 2);
+    end else if (fp8 && SMALL) begin
+      shape.k_log2 = 4'(ROWS_LOG2 + 1);
+      shape.n_log2 = 4'(COLS_LOG2 - 1);
+      shape.a_step = addr_t'(2 * ROWS);
+      shape.b_col_step = addr_t'(COLS / 2);
+    end
+    shape.block_step = 3'((1 << shape.k_log2) >> BLOCK_LOG2);
+    return shape;
+  endfunction
+
   walk_state_e                             walk_state_q;
   jm_mm_desc_t                             cmd_q;
+  shape_t                                  shape_q;
+  logic        [                     16:0] scale_stride_q;
+  addr_t                                   a_scale_tile_q;
+  addr_t                                   a_scale_pass_q;
+  addr_t                                   b_scale_col_q;
+  addr_t                                   b_scale_pass_q;
   logic                                    half_q;
   logic                                    tile_half_q;
   logic                                    pass_first_q;
@@ -97,6 +136,11 @@ module jm_seq
   addr_t                                   b_stride_pass;
   addr_t                                   c_stride_m_tile;
   addr_t                                   c_col_step;
+  dim_t                                    k_pass;
+  dim_t                                    n_tile;
+  addr_t                                   a_scale_m_tile;
+  addr_t                                   b_scale_n_tile;
+  shape_t                                  shape_in;
   jm_drain_t                               drain_cur;
 
   logic        [$clog2(DRAIN_DEPTH+1)-1:0] drain_count;
@@ -118,17 +162,22 @@ module jm_seq
   jm_job_t                                 done_job_q;
 
   // current pass geometry
+  assign shape_in = command_shape(cmd_seq_mm.a_fmt, cmd_seq_mm.b_fmt);
+  assign k_pass = dim_t'(1) << shape_q.k_log2;
+  assign n_tile = dim_t'(1) << shape_q.n_log2;
   assign rows_cur = (m_left_q > HALF_DIM) ? HALF_DIM : m_left_q;
-  assign k_valid_cur = (k_left_q > ROWS_DIM) ? ROWS_DIM : k_left_q;
-  assign n_valid_cur = (n_left_q > COLS_DIM) ? COLS_DIM : n_left_q;
-  assign pass_last = (k_left_q <= ROWS_DIM);
+  assign k_valid_cur = (k_left_q > k_pass) ? k_pass : k_left_q;
+  assign n_valid_cur = (n_left_q > n_tile) ? n_tile : n_left_q;
+  assign pass_last = (k_left_q <= k_pass);
   assign tile_m_last = (m_left_q <= HALF_DIM);
-  assign tile_n_last = (n_left_q <= COLS_DIM);
+  assign tile_n_last = (n_left_q <= n_tile);
 
   assign a_stride_m_tile = addr_t'({cmd_q.a_stride, HALF_LOG2'(0)});
   assign c_stride_m_tile = addr_t'({cmd_q.c_stride, HALF_LOG2'(0)});
-  assign b_stride_pass = addr_t'({cmd_q.b_stride, ROWS_LOG2'(0)});
-  assign c_col_step = addr_t'(COLS * 4);
+  assign b_stride_pass = addr_t'(cmd_q.b_stride) << shape_q.k_log2;
+  assign c_col_step = addr_t'(n_tile) << 2;
+  assign a_scale_m_tile = addr_t'({scale_stride_q, HALF_LOG2'(0)});
+  assign b_scale_n_tile = addr_t'(scale_stride_q) << shape_q.n_log2;
 
   // handshakes
   assign track_room = drain_push_ready && track_push_ready;
@@ -155,6 +204,9 @@ module jm_seq
     seq_feed_pass.a_stride = cmd_q.a_stride;
     seq_feed_pass.b_addr = b_pass_q;
     seq_feed_pass.b_stride = cmd_q.b_stride;
+    seq_feed_pass.a_scale_addr = a_scale_pass_q;
+    seq_feed_pass.b_scale_addr = b_scale_pass_q;
+    seq_feed_pass.scale_stride = scale_stride_q;
     seq_feed_pass.rows = rows_cur[9:0];
     seq_feed_pass.k_valid = k_valid_cur;
     seq_feed_pass.n_valid = n_valid_cur;
@@ -177,8 +229,12 @@ module jm_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_q <= '0;
+      shape_q <= '0;
+      scale_stride_q <= '0;
     end else if (cmd_accept) begin
       cmd_q <= cmd_seq_mm;
+      shape_q <= shape_in;
+      scale_stride_q <= (cmd_seq_mm.k + 17'(BLOCK_K - 1)) >> BLOCK_LOG2;
     end
   end
 
@@ -196,6 +252,10 @@ module jm_seq
       b_pass_q <= '0;
       c_col_q <= '0;
       c_tile_q <= '0;
+      a_scale_tile_q <= '0;
+      a_scale_pass_q <= '0;
+      b_scale_col_q <= '0;
+      b_scale_pass_q <= '0;
     end else if (cmd_eng_abort) begin
       walk_state_q <= WALK_IDLE;
     end else begin
@@ -213,6 +273,10 @@ module jm_seq
             b_pass_q <= addr_t'(cmd_seq_mm.b_addr);
             c_col_q <= addr_t'(cmd_seq_mm.c_addr);
             c_tile_q <= addr_t'(cmd_seq_mm.c_addr);
+            a_scale_tile_q <= cmd_seq_mm.a_scale_addr;
+            a_scale_pass_q <= cmd_seq_mm.a_scale_addr;
+            b_scale_col_q <= cmd_seq_mm.b_scale_addr;
+            b_scale_pass_q <= cmd_seq_mm.b_scale_addr;
           end
         end
 
@@ -225,9 +289,11 @@ module jm_seq
         WALK_PASS: begin
           if (pass_fire && !pass_last) begin
             pass_first_q <= 1'b0;
-            k_left_q <= k_left_q - ROWS_DIM;
-            a_pass_q <= a_pass_q + addr_t'(ROWS);
+            k_left_q <= k_left_q - k_pass;
+            a_pass_q <= a_pass_q + shape_q.a_step;
             b_pass_q <= b_pass_q + b_stride_pass;
+            a_scale_pass_q <= a_scale_pass_q + addr_t'(shape_q.block_step);
+            b_scale_pass_q <= b_scale_pass_q + addr_t'(shape_q.block_step);
           end else if (pass_fire) begin
             pass_first_q <= 1'b1;
             k_left_q <= cmd_q.k;
@@ -238,16 +304,23 @@ module jm_seq
               a_pass_q <= a_tile_q + a_stride_m_tile;
               b_pass_q <= b_col_q;
               c_tile_q <= c_tile_q + c_stride_m_tile;
+              a_scale_tile_q <= a_scale_tile_q + a_scale_m_tile;
+              a_scale_pass_q <= a_scale_tile_q + a_scale_m_tile;
+              b_scale_pass_q <= b_scale_col_q;
             end else if (!tile_n_last) begin
               walk_state_q <= WALK_TAKE;
               m_left_q <= cmd_q.m;
-              n_left_q <= n_left_q - COLS_DIM;
+              n_left_q <= n_left_q - n_tile;
               a_tile_q <= addr_t'(cmd_q.a_addr);
               a_pass_q <= addr_t'(cmd_q.a_addr);
-              b_col_q <= b_col_q + addr_t'(COLS);
-              b_pass_q <= b_col_q + addr_t'(COLS);
+              b_col_q <= b_col_q + shape_q.b_col_step;
+              b_pass_q <= b_col_q + shape_q.b_col_step;
               c_col_q <= c_col_q + c_col_step;
               c_tile_q <= c_col_q + c_col_step;
+              a_scale_tile_q <= cmd_q.a_scale_addr;
+              a_scale_pass_q <= cmd_q.a_scale_addr;
+              b_scale_col_q <= b_scale_col_q + b_scale_n_tile;
+              b_scale_pass_q <= b_scale_col_q + b_scale_n_tile;
             end else begin
               walk_state_q <= WALK_IDLE;
             end

@@ -27,6 +27,7 @@ module tb_acc
 
   typedef struct packed {
     logic valid;
+    logic [COLS-1:0] col_valid;
     jm_tag_t tag;
     jm_acc_kind_e kind;
     jm_blocks_t [COLS-1:0] blocks;
@@ -37,6 +38,7 @@ module tb_acc
     logic last;
     jm_acc_kind_e kind;
     logic [COLS-1:0][31:0] data;
+    logic [COLS-1:0] checked;
   } row_expect_t;
 
   class drain_check;
@@ -201,10 +203,13 @@ module tb_acc
     for (int col = 0; col < COLS; col++) begin
       event_t slot;
       slot = hist[(cycle+HIST-col)%HIST];
-      upd[col].valid = slot.valid;
-      upd[col].tag = slot.tag;
-      upd[col].kind = slot.kind;
-      upd[col].blocks = slot.blocks[col];
+      upd[col] = '0;
+      if (slot.valid && slot.col_valid[col]) begin
+        upd[col].valid = 1'b1;
+        upd[col].tag = slot.tag;
+        upd[col].kind = slot.kind;
+        upd[col].blocks = slot.blocks[col];
+      end
     end
     colred_acc_upd <= upd;
   end
@@ -219,9 +224,10 @@ module tb_acc
   endfunction
 
   // one tile: take, passes with padding, then its drain
+  // a split tile of the small build updates only columns 0 to C/2-1
   task automatic run_tile(input jm_acc_kind_e kind, input int unsigned rows,
                           input int unsigned passes, input int unsigned spacing,
-                          input int unsigned gap_pct);
+                          input int unsigned gap_pct, input bit split = 1'b0);
     logic half;
     jm_drain_t desc;
     drain_check check;
@@ -252,15 +258,26 @@ module tb_acc
         launch.valid = 1'b1;
         launch.tag.a_fmt = (kind == ACC_FP32) ? FMT_E4M3 : FMT_INT8;
         launch.tag.b_fmt = (kind == ACC_UINT32) ? FMT_UINT8 : launch.tag.a_fmt;
+        if (kind == ACC_FP32 && !split && BUILD == JM_BUILD_SMALL) begin
+          launch.tag.a_fmt = FMT_E2M1;
+          launch.tag.b_fmt = FMT_E2M1;
+        end else if (split) begin
+          launch.tag.b_fmt = ($urandom_range(0, 1) == 0) ? FMT_E4M3 : FMT_E5M2;
+        end
         launch.tag.half = half;
         launch.tag.row = ACC_ROW_W'(row);
         launch.tag.first = (pass == 0);
         launch.tag.last = (pass == int'(passes) - 1) && (row == int'(rows) - 1);
         launch.kind = kind;
+        launch.col_valid = '1;
         for (int col = 0; col < COLS; col++) begin
           logic [31:0] value;
           logic [BLOCKS_MAX-1:0][31:0] sums;
           logic [2:0] count;
+          if (split && col >= COLS / 2) begin
+            launch.col_valid[col] = 1'b0;
+            continue;
+          end
           value = launch.tag.first ? 32'h0 : model[half][row][col];
           for (int k = 0; k < BLOCKS_MAX; k++) begin
             sums[k] = $urandom();
@@ -294,6 +311,7 @@ module tb_acc
       expect_row.kind = kind;
       for (int col = 0; col < COLS; col++) begin
         expect_row.data[col] = model[half][row][col];
+        expect_row.checked[col] = !split || (col < COLS / 2);
       end
       row_expect_q.push_back(expect_row);
     end
@@ -306,6 +324,9 @@ module tb_acc
       1: n_valid = COLS + $urandom_range(1, 1000);
       default: n_valid = $urandom_range(1, COLS);
     endcase
+    if (split) begin
+      n_valid = $urandom_range(1, COLS / 2);
+    end
     if ($urandom_range(0, 4) == 0) begin
       stride = LINE_BYTES * $urandom_range(1, row_bytes / LINE_BYTES);
     end else begin
@@ -407,7 +428,7 @@ module tb_acc
                  ));
           end
           for (int col = 0; col < COLS; col++) begin
-            if (acc_vpu_row.data[col] !== expect_row.data[col]) begin
+            if (expect_row.checked[col] && acc_vpu_row.data[col] !== expect_row.data[col]) begin
               fail($sformatf(
                    "row %0d col %0d kind %0d got %08x expected %08x",
                    expect_row.row,
@@ -598,6 +619,17 @@ module tb_acc
                $urandom_range(0, 20));
     end
     wait_drained();
+
+    if (BUILD == JM_BUILD_SMALL) begin
+      $display("phase split");
+      spad_ready_pct = 70;
+      for (int i = 0; i < 16; i++) begin
+        bit split = ($urandom_range(0, 2) != 0);
+        run_tile(split ? ACC_FP32 : random_kind(), random_rows(), $urandom_range(1, 4),
+                 L_ACC + $urandom_range(0, 3), $urandom_range(0, 10), split);
+      end
+      wait_drained();
+    end
 
     $display("phase abort");
     for (int i = 0; i < 6; i++) begin

@@ -33,6 +33,10 @@ module tb_feed
     int c_stride;
     jm_in_fmt_e a_fmt;
     jm_in_fmt_e b_fmt;
+    bit a_scaled;
+    bit b_scaled;
+    int a_scale_addr;
+    int b_scale_addr;
     int job;
     int first_tile;
     int tiles;
@@ -222,6 +226,13 @@ module tb_feed
   int stalls_seen = 0;
   int first_pass_time = -1;
   int first_row_time = -1;
+  int fp_pct = 0;
+  int bscale_idx = 0;
+  int bscale_scales = 0;
+  int split_rows = 0;
+  bit unsplit_at[16];
+  int unsplit_time[2] = '{-100, -100};
+  int plain_row_at[16];
 
   // array-side models
   logic [7:0] weight_bank[2][R][C];
@@ -251,6 +262,46 @@ module tb_feed
     return ((value + unit - 1) / unit) * unit;
   endfunction
 
+  function automatic bit is_fp(jm_in_fmt_e fmt);
+    return fmt inside {FMT_E4M3, FMT_E5M2, FMT_E2M1};
+  endfunction
+
+  function automatic bit is_fp4(cmd_t cmd);
+    return cmd.a_fmt == FMT_E2M1;
+  endfunction
+
+  function automatic bit is_split(cmd_t cmd);
+    return BUILD == JM_BUILD_SMALL && cmd.a_fmt inside {FMT_E4M3, FMT_E5M2}
+        && cmd.b_fmt inside {FMT_E4M3, FMT_E5M2};
+  endfunction
+
+  // K per pass, N tile and stored bytes of a command
+  function automatic int k_pass(cmd_t cmd);
+    return (is_fp4(cmd) || is_split(cmd)) ? 2 * R : R;
+  endfunction
+
+  function automatic int n_tile(cmd_t cmd);
+    return is_split(cmd) ? C / 2 : C;
+  endfunction
+
+  function automatic int stored(cmd_t cmd, int count);
+    return is_fp4(cmd) ? (count + 1) / 2 : count;
+  endfunction
+
+  function automatic int blocks(int count);
+    return (count + 31) / 32;
+  endfunction
+
+  // scale group byte j of a pass, one past the blocks that start below K
+  function automatic logic [7:0] scale_byte(bit scaled, int base, int index, exp_pass_t expected,
+                                            int j);
+    cmd_t cmd = cmds[expected.cmd];
+    if (!scaled || j >= blocks(expected.k_valid)) begin
+      return 8'h7F;
+    end
+    return mem[(base+index*blocks(cmd.k)+expected.k0/32+j)%SPAD];
+  endfunction
+
   task automatic fail(string msg);
     errors++;
     if (errors <= 20) begin
@@ -266,16 +317,31 @@ module tb_feed
     cmd.m = m;
     cmd.n = n;
     cmd.k = k;
-    cmd.a_stride = round_up(k, LINE) + (random_place ? LINE * ($urandom % 2) : 0);
-    cmd.b_stride = round_up(n, LINE) + (random_place ? LINE * ($urandom % 2) : 0);
+    cmd.a_fmt = ($urandom % 2 != 0) ? FMT_UINT8 : FMT_INT8;
+    cmd.b_fmt = ($urandom % 2 != 0) ? FMT_UINT8 : FMT_INT8;
+    cmd.a_scaled = 1'b0;
+    cmd.b_scaled = 1'b0;
+    if (($urandom % 100) < fp_pct) begin
+      if ($urandom % 3 == 0) begin
+        cmd.a_fmt = FMT_E2M1;
+        cmd.b_fmt = FMT_E2M1;
+      end else begin
+        cmd.a_fmt = ($urandom % 2 != 0) ? FMT_E4M3 : FMT_E5M2;
+        cmd.b_fmt = ($urandom % 2 != 0) ? FMT_E4M3 : FMT_E5M2;
+      end
+      cmd.a_scaled = ($urandom % 4 != 0);
+      cmd.b_scaled = ($urandom % 4 != 0);
+    end
+    cmd.a_scale_addr = $urandom % (SPAD - m * blocks(k));
+    cmd.b_scale_addr = $urandom % (SPAD - n * blocks(k));
+    cmd.a_stride = round_up(stored(cmd, k), LINE) + (random_place ? LINE * ($urandom % 2) : 0);
+    cmd.b_stride = round_up(stored(cmd, n), LINE) + (random_place ? LINE * ($urandom % 2) : 0);
     cmd.c_stride = round_up(4 * n, LINE);
     a_bytes = m * cmd.a_stride;
     b_bytes = k * cmd.b_stride;
     cmd.a_addr = random_place ? LINE * ($urandom % ((SPAD / 2 - a_bytes) / LINE)) : 0;
     cmd.b_addr = SPAD / 2 + (random_place ? LINE * ($urandom % ((SPAD / 4 - b_bytes) / LINE)) : 0);
     cmd.c_addr = 3 * SPAD / 4 + LINE * ($urandom % 64);
-    cmd.a_fmt = ($urandom % 2 != 0) ? FMT_UINT8 : FMT_INT8;
-    cmd.b_fmt = ($urandom % 2 != 0) ? FMT_UINT8 : FMT_INT8;
     cmd.job = 100 + cmds.size();
     cmd.first_tile = tiles.size();
     cmd.tiles = 0;
@@ -283,18 +349,18 @@ module tb_feed
       $fatal(1, "command too large for the scratchpad");
     end
 
-    for (int n0 = 0; n0 < n; n0 += C) begin
+    for (int n0 = 0; n0 < n; n0 += n_tile(cmd)) begin
       for (int m0 = 0; m0 < m; m0 += ACC_HALF_ROWS) begin
         exp_tile_t tile;
         tile.cmd = cmds.size();
         tile.m0 = m0;
         tile.n0 = n0;
         tile.rows = minimum(ACC_HALF_ROWS, m - m0);
-        tile.n_valid = minimum(C, n - n0);
+        tile.n_valid = minimum(n_tile(cmd), n - n0);
         tile.half = -1;
         tile.last_time = -1;
-        tile.cmd_last = (n0 + C >= n) && (m0 + ACC_HALF_ROWS >= m);
-        for (int k0 = 0; k0 < k; k0 += R) begin
+        tile.cmd_last = (n0 + n_tile(cmd) >= n) && (m0 + ACC_HALF_ROWS >= m);
+        for (int k0 = 0; k0 < k; k0 += k_pass(cmd)) begin
           exp_pass_t expected;
           expected.cmd = cmds.size();
           expected.tile = tiles.size();
@@ -302,10 +368,10 @@ module tb_feed
           expected.n0 = n0;
           expected.k0 = k0;
           expected.rows = tile.rows;
-          expected.k_valid = minimum(R, k - k0);
+          expected.k_valid = minimum(k_pass(cmd), k - k0);
           expected.n_valid = tile.n_valid;
           expected.first = (k0 == 0);
-          expected.last = (k0 + R >= k);
+          expected.last = (k0 + k_pass(cmd) >= k);
           exp_passes.push_back(expected);
         end
         tiles.push_back(tile);
@@ -321,7 +387,11 @@ module tb_feed
     desc.job.slot = SLOT_W'(cmd.job);
     desc.a_fmt = cmd.a_fmt;
     desc.b_fmt = cmd.b_fmt;
-    desc.out.out_fmt = OUT_INT32;
+    desc.out.out_fmt = is_fp(cmd.a_fmt) ? OUT_FP32 : OUT_INT32;
+    desc.a_scaled = cmd.a_scaled;
+    desc.b_scaled = cmd.b_scaled;
+    desc.a_scale_addr = SPAD_ADDR_W'(cmd.a_scale_addr);
+    desc.b_scale_addr = SPAD_ADDR_W'(cmd.b_scale_addr);
     desc.sfu_fn = SFU_NONE;
     desc.m = 17'(cmd.m);
     desc.n = 17'(cmd.n);
@@ -337,12 +407,32 @@ module tb_feed
   endfunction
 
   // expected weight byte of a pass in array row k, column n
-  function automatic logic [7:0] wt_byte(exp_pass_t expected, int k, int n);
+  function automatic logic [7:0] b_elem(exp_pass_t expected, int k, int n);
     cmd_t cmd = cmds[expected.cmd];
+    int row;
     if (k >= expected.k_valid || n >= expected.n_valid) begin
       return 8'h00;
     end
-    return mem[(cmd.b_addr+(expected.k0+k)*cmd.b_stride+expected.n0+n)%SPAD];
+    row = cmd.b_addr + (expected.k0 + k) * cmd.b_stride;
+    if (is_fp4(cmd)) begin
+      return 8'(mem[(row+(expected.n0+n)/2)%SPAD] >> (4 * ((expected.n0 + n) % 2))) & 8'h0F;
+    end
+    return mem[(row+expected.n0+n)%SPAD];
+  endfunction
+
+  function automatic logic [7:0] wt_byte(exp_pass_t expected, int k, int n);
+    cmd_t cmd = cmds[expected.cmd];
+    if (is_fp4(cmd)) begin
+      return {b_elem(expected, 2 * k + 1, n)[3:0], b_elem(expected, 2 * k, n)[3:0]};
+    end else if (is_split(cmd) && n >= C / 2) begin
+      return b_elem(expected, R + k, n - C / 2);
+    end
+    return b_elem(expected, k, n);
+  endfunction
+
+  // weight load of one pass with its B scale lines, with room to spare
+  function automatic int load_cycles(cmd_t cmd);
+    return ((is_fp4(cmd) || is_split(cmd)) ? 2 * R : R) + (cmd.b_scaled ? 2 * C : 0);
   endfunction
 
   // pass handed to the feeder
@@ -358,8 +448,19 @@ module tb_feed
     end
     expected = exp_passes[pass_idx];
     cmd = cmds[expected.cmd];
-    a_want = (cmd.a_addr + expected.m0 * cmd.a_stride + expected.k0) % (1 << SPAD_ADDR_W);
-    b_want = (cmd.b_addr + expected.k0 * cmd.b_stride + expected.n0) % (1 << SPAD_ADDR_W);
+    a_want = (cmd.a_addr + expected.m0 * cmd.a_stride + stored(cmd, expected.k0))
+        % (1 << SPAD_ADDR_W);
+    b_want = (cmd.b_addr + expected.k0 * cmd.b_stride + stored(cmd, expected.n0))
+        % (1 << SPAD_ADDR_W);
+    if (is_fp(cmd.a_fmt) && (seq_feed_pass.a_scaled != cmd.a_scaled
+        || seq_feed_pass.b_scaled != cmd.b_scaled
+        || int'(seq_feed_pass.scale_stride) != blocks(cmd.k)
+        || int'(seq_feed_pass.a_scale_addr) != (cmd.a_scale_addr + expected.m0 * blocks(cmd.k)
+        + expected.k0 / 32) % (1 << SPAD_ADDR_W)
+        || int'(seq_feed_pass.b_scale_addr) != (cmd.b_scale_addr + expected.n0 * blocks(cmd.k)
+        + expected.k0 / 32) % (1 << SPAD_ADDR_W))) begin
+      fail($sformatf("pass %0d scale fields", pass_idx));
+    end
     if (int'(seq_feed_pass.a_addr) != a_want || int'(seq_feed_pass.b_addr) != b_want
         || int'(seq_feed_pass.a_stride) != cmd.a_stride
         || int'(seq_feed_pass.b_stride) != cmd.b_stride
@@ -438,11 +539,19 @@ module tb_feed
     cmd = cmds[expected.cmd];
     m = live.row;
     tag_last = expected.last && (m == expected.rows - 1);
+    for (int j = 0; j < BLOCKS_MAX; j++) begin
+      if (feed_array_tag.a_scale[j] != scale_byte(
+              cmd.a_scaled, cmd.a_scale_addr, expected.m0 + m, expected, j
+          )) begin
+        fail($sformatf("row %0d of pass %0d: A scale %0d is %0h, expected %0h", m, live.expected,
+                       j, feed_array_tag.a_scale[j],
+                       scale_byte(cmd.a_scaled, cmd.a_scale_addr, expected.m0 + m, expected, j)));
+      end
+    end
     if (feed_array_tag.bank != live.bank[0] || feed_array_tag.tag.half != live.half[0]
         || int'(feed_array_tag.tag.row) != m || feed_array_tag.tag.first != expected.first
         || feed_array_tag.tag.last != tag_last || feed_array_tag.tag.a_fmt != cmd.a_fmt
-        || feed_array_tag.tag.b_fmt != cmd.b_fmt
-        || feed_array_tag.a_scale != {BLOCKS_MAX{8'h7F}}) begin
+        || feed_array_tag.tag.b_fmt != cmd.b_fmt) begin
       fail($sformatf(
            "row tag: bank %0d/%0d half %0d/%0d row %0d/%0d first %0d/%0d last %0d/%0d",
            feed_array_tag.bank,
@@ -484,8 +593,15 @@ module tb_feed
       elem.bank = live.bank[0];
       elem.a_fmt = cmd.a_fmt;
       elem.b_fmt = cmd.b_fmt;
-      if (k < expected.k_valid) begin
+      if (is_fp4(cmd)) begin
+        logic [7:0] byte_value = mem[(live.a_addr+m*cmd.a_stride+k)%SPAD];
+        elem.data[3:0] = (2 * k < expected.k_valid) ? byte_value[3:0] : 4'h0;
+        elem.data[7:4] = (2 * k + 1 < expected.k_valid) ? byte_value[7:4] : 4'h0;
+      end else if (k < expected.k_valid) begin
         elem.data = mem[(live.a_addr+m*cmd.a_stride+k)%SPAD];
+      end
+      if (is_split(cmd) && R + k < expected.k_valid) begin
+        elem.split_data = mem[(live.a_addr+m*cmd.a_stride+R+k)%SPAD];
       end
       exp_elem[(cyc+delay_of(k))%SKEW_SLOTS][k] = elem;
     end
@@ -495,8 +611,8 @@ module tb_feed
       fail($sformatf("row %0d updated again after %0d cycles", m, cyc - row_time[m]));
     end
     row_time[m] = cyc;
-    if (check_rate && prev_launch_tile == expected.tile && expected.rows >= R && expected.rows >= L_ACC
-        && cyc != prev_launch_time + 1) begin
+    if (check_rate && prev_launch_tile == expected.tile && expected.rows >= load_cycles(cmd)
+        && expected.rows >= L_ACC && cyc != prev_launch_time + 1) begin
       bubbles++;
       fail($sformatf(
            "bubble of %0d cycles inside tile %0d", cyc - prev_launch_time - 1, expected.tile));
@@ -522,6 +638,70 @@ module tb_feed
         fail($sformatf("array row %0d element %0h, expected %0h", k, feed_array_act[k], want));
       end
       exp_elem[cyc%SKEW_SLOTS][k] = '0;
+    end
+  endtask
+
+  // B scales of the next pass to load, with row 0 of its weights
+  task automatic check_bscale();
+    exp_pass_t expected;
+    cmd_t cmd;
+    int bad = 0;
+    if (!feed_colred_bscale.valid) begin
+      return;
+    end
+    if (!feed_array_wt.valid || feed_array_wt.row != '0
+        || feed_array_wt.bank != feed_colred_bscale.bank) begin
+      fail("B scales apart from weight row 0");
+    end
+    if (bscale_idx >= exp_passes.size()) begin
+      fail("B scales with no pass left to load");
+      return;
+    end
+    expected = exp_passes[bscale_idx];
+    cmd = cmds[expected.cmd];
+    for (int n = 0; n < C; n++) begin
+      for (int j = 0; j < BLOCKS_MAX; j++) begin
+        logic [7:0] want = (n < expected.n_valid) ?
+            scale_byte(cmd.b_scaled, cmd.b_scale_addr, expected.n0 + n, expected, j) : 8'h7F;
+        if (feed_colred_bscale.scale[n][j] != want) begin
+          bad++;
+        end
+      end
+    end
+    if (bad != 0) begin
+      fail($sformatf("pass %0d loaded with %0d wrong B scales", bscale_idx, bad));
+    end
+    bscale_scales += (cmd.b_scaled ? 1 : 0);
+    bscale_idx++;
+  endtask
+
+  // the three split-mode rules of the small build, in launch time
+  task automatic check_split_rules();
+    bit split_now;
+    bit fp8_write;
+    if (BUILD != JM_BUILD_SMALL) begin
+      return;
+    end
+    split_now = feed_array_tag.valid && feed_array_tag.tag.a_fmt inside {FMT_E4M3, FMT_E5M2}
+        && feed_array_tag.tag.b_fmt inside {FMT_E4M3, FMT_E5M2};
+    fp8_write = feed_array_wt.valid && feed_array_wt.b_fmt inside {FMT_E4M3, FMT_E5M2};
+    if (split_now && unsplit_at[(cyc+8)%16]) begin
+      fail("split row launched 8 cycles after an unsplit row");
+    end
+    if (fp8_write && cyc - unsplit_time[feed_array_wt.bank] < 8) begin
+      fail($sformatf("FP8 weights in bank %0d %0d cycles after an unsplit row", feed_array_wt.bank,
+                     cyc - unsplit_time[feed_array_wt.bank]));
+    end
+    if (fp8_write && plain_row_at[(cyc+8)%16] == int'(feed_array_wt.row)) begin
+      fail($sformatf("FP8 write to row %0d 8 cycles after another write", feed_array_wt.row));
+    end
+    unsplit_at[cyc%16] = feed_array_tag.valid && !split_now;
+    if (feed_array_tag.valid && !split_now) begin
+      unsplit_time[feed_array_tag.bank] = cyc;
+    end
+    plain_row_at[cyc%16] = (feed_array_wt.valid && !fp8_write) ? int'(feed_array_wt.row) : -1;
+    if (split_now) begin
+      split_rows++;
     end
   endtask
 
@@ -552,9 +732,12 @@ module tb_feed
     tile = tiles[idx];
     cmd = cmds[tile.cmd];
     c_want = (cmd.c_addr + tile.m0 * cmd.c_stride + 4 * tile.n0) % (1 << SPAD_ADDR_W);
+    if (drain.out.out_fmt != (is_fp(cmd.a_fmt) ? OUT_FP32 : OUT_INT32)) begin
+      fail({who, " drain with the wrong output format"});
+    end
     if (int'(drain.half) != tile.half || int'(drain.rows) != tile.rows
         || int'(drain.n_valid) != tile.n_valid || int'(drain.c_addr) != c_want
-        || int'(drain.c_stride) != cmd.c_stride || drain.out.out_fmt != OUT_INT32) begin
+        || int'(drain.c_stride) != cmd.c_stride) begin
       fail($sformatf(
            "%s drain of tile %0d: half %0d/%0d rows %0d/%0d nv %0d/%0d c %0h/%0h",
            who,
@@ -630,9 +813,11 @@ module tb_feed
     if (feed_regs_row_launch != feed_array_tag.valid) begin
       fail("row launch pulse differs from the row valid");
     end
-    if (seq_dma_desc_valid || feed_colred_bscale.valid || spad_req_valid[2]) begin
+    if (seq_dma_desc_valid) begin
       fail("unused request asserted");
     end
+    check_bscale();
+    check_split_rules();
 
     if (seq_acc_drain_valid && seq_acc_drain_ready) begin
       check_drain(seq_acc_drain, acc_drain_idx, "acc");
@@ -796,6 +981,7 @@ module tb_feed
     end
     done_cmd_idx = cmds.size();
     pass_idx = exp_passes.size();
+    bscale_idx = exp_passes.size();
     take_tile_idx = tiles.size();
     acc_drain_idx = tiles.size();
     vpu_drain_idx = tiles.size();
@@ -820,6 +1006,10 @@ module tb_feed
              seed);
     for (int i = 0; i < SPAD; i++) begin
       mem[i] = 8'($urandom);
+    end
+    for (int i = 0; i < 16; i++) begin
+      unsplit_at[i] = 1'b0;
+      plain_row_at[i] = -1;
     end
     for (int i = 0; i < SKEW_SLOTS; i++) begin
       for (int k = 0; k < R; k++) begin
@@ -863,8 +1053,27 @@ module tb_feed
     add_cmd(R + 1, C - 1, R - 1, 1'b1);
     run_cmds();
 
+    // FP shapes: partial blocks, partial tiles, scales, formats changing command by command
+    $display("phase fp");
+    fp_pct = 100;
+    add_cmd(ACC_HALF_ROWS, C, 4 * R, 1'b1);
+    add_cmd(2 * R + 3, C + 3, 4 * R + 17, 1'b1);
+    add_cmd(1, 1, 1, 1'b1);
+    add_cmd(L_ACC - 1, C / 2 + 1, 33, 1'b1);
+    add_cmd(3 * R, 2 * C + 1, 2 * R - 1, 1'b1);
+    fp_pct = 0;
+    add_cmd(3 * R, C, 2 * R, 1'b1);
+    fp_pct = 100;
+    add_cmd(4 * R, C, 6 * R + 1, 1'b1);
+    fp_pct = 50;
+    for (int i = 0; i < 8; i++) begin
+      add_cmd(1 + ($urandom % 300), 1 + ($urandom % (2 * C)), 1 + ($urandom % (6 * R)), 1'b1);
+    end
+    run_cmds();
+
     // random shapes under scratchpad and drain contention
     $display("phase contention");
+    fp_pct = 50;
     spad_stall_pct = 30;
     drain_stall_pct = 50;
     acc_delay = 40;
@@ -921,6 +1130,7 @@ module tb_feed
     $display("rows %0d passes %0d tiles %0d commands %0d weight writes %0d", rows_launched,
              passes_seen, tiles_done, cmds_done, wt_writes);
     $display("request stalls %0d bubbles %0d cycles %0d", stalls_seen, bubbles, cyc);
+    $display("scaled weight loads %0d split rows %0d", bscale_scales, split_rows);
     if (errors != 0 || cmds_done == 0) begin
       $display("FAIL %0d errors", errors);
       $fatal(1, "FAIL");

@@ -32,6 +32,6 @@ test-feed-large test-feed-small: test-feed-%:
 	  echo "test-feed $*: seed $$seed"; \
 	  $(BUILD_DIR)/unit-feed-$*/Vtb_feed +seed=$$seed > $(BUILD_DIR)/unit-feed-$*/seed$$seed.log 2>&1 \
 	    || status=1; \
-	  grep -E "^(ERROR|PASS|FAIL|rows|request|first|%Error|\[)" $(BUILD_DIR)/unit-feed-$*/seed$$seed.log | head -n 30; \
+	  grep -E "^(ERROR|PASS|FAIL|rows|request|first|scaled|%Error|\[)" $(BUILD_DIR)/unit-feed-$*/seed$$seed.log | head -n 30; \
 	done; \
 	exit $$status
