@@ -244,6 +244,43 @@ JM_TEST(pp_shapes) {
   flow.run();
 }
 
+// sub_exp and normalize on short rows and single columns, one command each
+JM_TEST(pp_row_value_shapes) {
+  Flow flow(tb);
+  uint32_t line = tb.cfg.line_bytes;
+  uint32_t lanes = tb.cfg.lanes;
+  std::vector<uint32_t> row_values(64);
+  for (auto& value : row_values) value = bits_of(float(tb.random(1, 1000)) / 64.0f);
+  const uint32_t values_addr = 0x30000;
+  flow.load(values_addr, words(row_values));
+  uint32_t base = 0;
+  for (uint8_t flags : {kPostNormalize, kPostSubExp, uint8_t(kPostSubExp | kPostRowSum)}) {
+    for (uint32_t rows : {1u, 3u}) {
+      for (uint32_t cols : {1u, 2u, lanes - 1, lanes, lanes + 1, 17u}) {
+        uint32_t stride = round_up(4 * cols, line);
+        std::vector<uint32_t> values(size_t(rows) * cols);
+        for (auto& value : values) value = bits_of(float(int(tb.random(0, 4000)) - 2000) / 256.0f);
+        flow.load(base, words(values), 4 * cols, stride);
+        PostArgs a;
+        a.flags = flags;
+        a.rows = rows;
+        a.cols = cols;
+        a.src = base;
+        a.src_stride = stride;
+        a.dst = base + rows * stride;
+        a.dst_stride = stride;
+        a.row_value = values_addr + 4 * tb.random(0, 32);
+        a.red = a.dst + rows * stride;
+        flow.add(cmd_post_full(flow.tag(), a), rows * cols);
+        flow.store(a.dst, 4 * cols, rows, stride);
+        if (flags & kPostRowSum) flow.store(a.red, 4 * rows);
+        base = round_up(a.red + 4 * rows, 1024);
+      }
+    }
+  }
+  flow.run();
+}
+
 // reductions over NaN, infinities, signed zeros and sums that overflow
 JM_TEST(pp_reduce_special) {
   Flow flow(tb);
@@ -518,13 +555,15 @@ JM_TEST(pp_illegal) {
   m2.function = 9;
   m2.output = kOutFp32;
   cases.push_back({"matmul function code 9", cmd_matmul(0x75, m2)});
+  // N of half a line in bytes makes each vector two lines long
   m2 = mm;
+  m2.n = line / 2;
+  m2.c_stride = 4 * line;
   m2.output = kOutFp32 | kOutputBias;
   m2.vec_addr = spad - line;
   cases.push_back({"matmul bias past the scratchpad (RANGE)", cmd_matmul(0x71, m2)});
-  m2 = mm;
   m2.output = kOutFp32 | kOutputScale | kOutputBias;
-  m2.vec_addr = spad - 2 * line;
+  m2.vec_addr = spad - 3 * line;
   cases.push_back({"matmul scale and bias past the scratchpad (RANGE)", cmd_matmul(0x72, m2)});
   m2 = mm;
   m2.output = kOutInt32 | kOutputOvfNan;
