@@ -446,9 +446,10 @@ memory and must lie inside the scratchpad and not overlap a scratchpad
 operand.
 
 The design as built executes matmuls with A, B and C in the scratchpad,
-batch 1, no transposes, no block scales, INT8 or UINT8 inputs, INT32
-output, no channel scale, bias or function. It fails every other matmul
-with cause FIELD (doc/known_issues.rst).
+batch 1, no transposes and no channel scale, bias or function, with INT8 or
+UINT8 inputs and INT32 output, or with FP8 or E2M1 inputs, block scales on
+either operand and FP32 output. It fails every other matmul with cause
+FIELD (doc/known_issues.rst).
 
 Post-process
 ~~~~~~~~~~~~

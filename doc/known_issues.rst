@@ -18,15 +18,9 @@ Features not built
        only when no other one is in flight, which keeps the ordering rules
        of the specification but runs the DMA and the array one command at a
        time.
-   * - Matmul with operands in memory, batching, transposes, block scales
+   * - Matmul with operands in memory, batching, transposes
      - Not built. The sequencer's DMA queue exists but is never used.
        Decode fails such matmuls with cause FIELD.
-   * - FP8 and FP4 matmul at the top level
-     - The PE, array and column reduction handle every format and pass
-       their unit tests on the small build, and the accumulator has its
-       FP32 adder chain, but decode fails FP matmuls with cause FIELD
-       until the feeder loads FP weight tiles, block scales and the small
-       build's split mode.
    * - Output conversion, channel scale and bias, special-function unit
      - Not built. Only raw INT32 output is accepted.
    * - Post-process command
@@ -60,7 +54,19 @@ Limits of what is built
    * - The feeder must keep three spacing rules for small-build FP8 split
        rows, which ``jm_pe_array_chk`` asserts.
      - The split mode uses a shorter weight skew for columns 8 to 15. The
-       feeder does not generate FP8 rows yet.
+       feeder keeps the rules with an invalid row or a delayed weight
+       write, which costs up to 8 cycles where a command of another format
+       ends.
+   * - FP passes of E2M1 and small-build FP8 load their weights in 2R
+       cycles, and a b_scaled pass adds one cycle per B scale line. A pass
+       with fewer rows than that leaves bubbles between passes.
+     - Both B rows of one array row come through the one weight port.
+       Passes of 2R rows and more (32 small, 128 large) run at one row per
+       cycle.
+   * - A scale group that crosses a line boundary and shares neither line
+       with the group before takes two cycles in the picker.
+     - Only the large build has groups of more than one byte. The rate
+       cost applies to such rows only.
 
 Specification points decided by the model
 -----------------------------------------
@@ -136,6 +142,10 @@ Verification
        without parameters, because Verilator rebuilds a parameterized
        hierarchical block inside its parent. CI runs the top-level tests
        and the array test on the small build.
+   * - FP8 and E2M1 matmul on the large build at the top level
+     - Not run, because the large top level is built outside CI. The
+       large-build feeder test (``make test-feed``) covers FP8 and E2M1
+       passes with scales, and the large array test covers the reduction.
    * - INT8 sums at K = 65,536
      - Not run. B in the scratchpad takes one line per K row, so the
        largest K that fits is 7,936 on the small build. The u8 x u8 test
@@ -158,10 +168,6 @@ Verification
    * - Subnormal block sums
      - Only 20 to 30 per seed occur in the array test, so subnormal
        rounding is lightly exercised end to end.
-   * - FP top-level tests (``gemm_fp_*``)
-     - They fail and are listed in ``dv/tests/known_failures.txt``,
-       because decode fails FP matmuls with cause FIELD. The model results
-       that they log pass ``dv/py/fp_round_check.py``.
    * - FP results near FP32 overflow in ``dv/py/gemm_check.py``
      - An element is held to the error bound of the specification only
        when no block sum or partial sum can reach FP32 overflow. Otherwise
