@@ -59,10 +59,12 @@ Limits of what is built
        ends.
    * - FP passes of E2M1 and small-build FP8 load their weights in 2R
        cycles, and a b_scaled pass adds one cycle per B scale line. A pass
-       with fewer rows than that leaves bubbles between passes.
-     - Both B rows of one array row come through the one weight port.
-       Passes of 2R rows and more (32 small, 128 large) run at one row per
-       cycle.
+       with fewer rows than its weight load leaves bubbles between passes,
+       so passes of fewer than 32 rows (small) or 128 rows (large) do not
+       run at one row per cycle, also where L_ACC would allow it.
+     - Both B rows of one array row come through the one weight port,
+       which reads one line per cycle. Full rate for such passes needs a
+       second weight port.
    * - A scale group that crosses a line boundary and shares neither line
        with the group before takes two cycles in the picker.
      - Only the large build has groups of more than one byte. The rate

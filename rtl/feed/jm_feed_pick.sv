@@ -58,8 +58,8 @@ module jm_feed_pick
   bytes_t                         high_data;
   logic   [2*LINE_BYTES-1:0][7:0] joined;
 
-  // The lines arrive in the order the walker asked for them, each once per
-  // pass, so the line a group needs is either held or at the head.
+  // lines arrive in the order the walker asked for them, each once per pass,
+  // so the line a group needs is either held or at the head
   assign addr = pass_scale_addr + ofs_q;
   assign end_addr = addr + addr_t'(pass_scale_count) - 1'b1;
   assign first_line = addr[LINE_OFS_W+:LINE_ADDR_W];

@@ -56,10 +56,10 @@ module jm_feed_skew
     assign ctrl_tap[i] = ctrl_q[i];
   end
 
-  // folded skew, array row k waits k cycles in the upper half and R-1-k in the lower
   // the split byte of a row travels beside its element, the large build never splits
   localparam int unsigned ELEM_W = (BUILD == JM_BUILD_SMALL) ? 16 : 8;
 
+  // folded skew, array row k waits k cycles in the upper half and R-1-k in the lower
   for (genvar k = 0; k < ROWS; k++) begin : g_row
     localparam int unsigned DELAY = (k < ROWS / 2) ? k : ROWS - 1 - k;
     logic [ELEM_W-1:0] elem_in;

@@ -73,8 +73,8 @@ module jm_feed_walk
   assign scale_active = (item_q != pass_scale_items);
   assign data_active = !scale_active && (line_q != pass_data_lines);
 
-  // Scale groups, one to four bytes each. A line already read for the group
-  // before is not read again, and a group that crosses a line reads both.
+  // scale groups of one to four bytes, a line already read for the group
+  // before is not read again and a group that crosses a line reads both
   assign scale_addr = pass_scale_addr + scale_ofs_q;
   assign scale_end = scale_addr + addr_t'(pass_scale_count) - 1'b1;
   assign first_line = scale_addr[LINE_OFS_W+:LINE_ADDR_W];
