@@ -119,11 +119,35 @@ module jm_colred_round
   end
 
   // stage five: normalize so that the leading one sits in the top bit
+  logic signed [BIASED_W-1:0] biased;
+  logic [SHIFT_W-1:0] denorm_shift;
+  logic overflow;
+  logic [7:0] exp_field;
+
+  // the subnormal shift is clamped here, beside the normalizing shift, so that stage six
+  // holds only the right shift and the sticky reduction
+  always_comb begin
+    biased = BIASED_W'(WIDTH - 1 + 127) + BIASED_W'(exponent_s4) - BIASED_W'(lead_zeros_s4);
+    overflow = (biased >= EXP_MAX);
+    denorm_shift = '0;
+    exp_field = biased[7:0];
+    if (biased <= 0) begin
+      exp_field = '0;
+      if (biased < SHIFT_MIN) begin
+        denorm_shift = SHIFT_W'(NORM_W);
+      end else begin
+        denorm_shift = SHIFT_W'(BIASED_W'(1) - biased);
+      end
+    end
+  end
+
   logic valid_s5;
   logic sign_s5;
   logic zero_s5;
   logic [WIDTH-1:0] norm_s5;
-  logic signed [BIASED_W-1:0] biased_s5;
+  logic [SHIFT_W-1:0] denorm_shift_s5;
+  logic overflow_s5;
+  logic [7:0] exp_field_s5;
   special_t special_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,18 +163,17 @@ module jm_colred_round
       sign_s5 <= sign_s4;
       zero_s5 <= zero_s4;
       norm_s5 <= magnitude_s4 << lead_zeros_s4;
-      biased_s5 <= BIASED_W'(WIDTH - 1 + 127) + BIASED_W'(exponent_s4) - BIASED_W'(lead_zeros_s4);
+      denorm_shift_s5 <= denorm_shift;
+      overflow_s5 <= overflow;
+      exp_field_s5 <= exp_field;
       special_s5 <= special_s4;
     end
   end
 
   // stage six: shift right into the subnormal range and collect the sticky bit
   logic [NORM_W-1:0] norm_wide;
-  logic [SHIFT_W-1:0] denorm_shift;
   logic [NORM_W-1:0] shifted;
   logic lost;
-  logic overflow;
-  logic [7:0] exp_field;
 
   if (NORM_W > WIDTH) begin : g_widen
     assign norm_wide = {norm_s5, {(NORM_W - WIDTH) {1'b0}}};
@@ -158,22 +181,8 @@ module jm_colred_round
     assign norm_wide = norm_s5;
   end
 
-  always_comb begin
-    overflow = (biased_s5 >= EXP_MAX);
-    denorm_shift = '0;
-    exp_field = biased_s5[7:0];
-    if (biased_s5 <= 0) begin
-      exp_field = '0;
-      if (biased_s5 < SHIFT_MIN) begin
-        denorm_shift = SHIFT_W'(NORM_W);
-      end else begin
-        denorm_shift = SHIFT_W'(BIASED_W'(1) - biased_s5);
-      end
-    end
-  end
-
-  assign shifted = norm_wide >> denorm_shift;
-  assign lost = |(norm_wide & ~({NORM_W{1'b1}} << denorm_shift));
+  assign shifted = norm_wide >> denorm_shift_s5;
+  assign lost = |(norm_wide & ~({NORM_W{1'b1}} << denorm_shift_s5));
 
   logic valid_s6;
   logic sign_s6;
@@ -197,8 +206,8 @@ module jm_colred_round
     if (valid_s5) begin
       sign_s6 <= sign_s5;
       zero_s6 <= zero_s5;
-      overflow_s6 <= overflow;
-      exp_s6 <= exp_field;
+      overflow_s6 <= overflow_s5;
+      exp_s6 <= exp_field_s5;
       mantissa_s6 <= shifted[NORM_W-2-:MAN_W];
       guard_s6 <= shifted[NORM_W-2-MAN_W];
       sticky_s6 <= lost || (|shifted[NORM_W-3-MAN_W:0]);
