@@ -103,6 +103,14 @@ where that choice would decide a result.
        canonical NaN for the maximum only.
    * - Accuracy of the reciprocal used by normalize
      - Not stated. The softmax bound assumes 2 ULP.
+   * - Order of post-process commands against loads, stores and matmuls.
+       The ordering rules name load, store and matmul only.
+     - Ring order, as for the others. The tests store a post-process
+       result only after the command and read a matmul's C only after it.
+   * - A post-process whose destination overlaps its source, row values
+       or reductions
+     - The source and row values are read before anything is written. The
+       tests keep these ranges apart.
 
    * - The CORDIC stages of the special-function unit add 48 bits per
        coordinate, not 32.
