@@ -37,7 +37,7 @@ One pass per cycle can be handed to the feeder.
      - last pass of the tile
 
 
-Strides, formats and the scale flags are copied from the command. The shape of the command (K per pass, N tile and the address steps) is fixed when the command is accepted, and C moves by 4 bytes per column.
+Strides, formats and the scale flags are copied from the command. The shape of the command (K per pass, N tile and the address steps) is fixed when the command is accepted, and C moves by the size of an output element per column (4 bytes for INT32 and FP32, 2 for BF16, 1 for the 8-bit formats).
 
 Drains and completion
 ---------------------

@@ -76,9 +76,11 @@ module jm_seq
     addr_t      a_step;
     addr_t      b_col_step;
     logic [2:0] block_step;
+    logic [1:0] c_log2;
   } shape_t;
 
-  function automatic shape_t command_shape(jm_in_fmt_e a_fmt, jm_in_fmt_e b_fmt);
+  function automatic shape_t command_shape(jm_in_fmt_e a_fmt, jm_in_fmt_e b_fmt,
+                                           jm_out_fmt_e out_fmt);
     shape_t shape;
     logic   fp4;
     logic   fp8;
@@ -98,6 +100,11 @@ module jm_seq
       shape.b_col_step = addr_t'(COLS / 2);
     end
     shape.block_step = 3'((1 << shape.k_log2) >> BLOCK_LOG2);
+    unique case (out_fmt)
+      OUT_INT32, OUT_FP32: shape.c_log2 = 2'd2;
+      OUT_BF16: shape.c_log2 = 2'd1;
+      default: shape.c_log2 = 2'd0;
+    endcase
     return shape;
   endfunction
 
@@ -162,7 +169,7 @@ module jm_seq
   jm_job_t                                 done_job_q;
 
   // current pass geometry
-  assign shape_in = command_shape(cmd_seq_mm.a_fmt, cmd_seq_mm.b_fmt);
+  assign shape_in = command_shape(cmd_seq_mm.a_fmt, cmd_seq_mm.b_fmt, cmd_seq_mm.out.out_fmt);
   assign k_pass = dim_t'(1) << shape_q.k_log2;
   assign n_tile = dim_t'(1) << shape_q.n_log2;
   assign rows_cur = (m_left_q > HALF_DIM) ? HALF_DIM : m_left_q;
@@ -175,7 +182,7 @@ module jm_seq
   assign a_stride_m_tile = addr_t'({cmd_q.a_stride, HALF_LOG2'(0)});
   assign c_stride_m_tile = addr_t'({cmd_q.c_stride, HALF_LOG2'(0)});
   assign b_stride_pass = addr_t'(cmd_q.b_stride) << shape_q.k_log2;
-  assign c_col_step = addr_t'(n_tile) << 2;
+  assign c_col_step = addr_t'(n_tile) << shape_q.c_log2;
   assign a_scale_m_tile = addr_t'({scale_stride_q, HALF_LOG2'(0)});
   assign b_scale_n_tile = addr_t'(scale_stride_q) << shape_q.n_log2;
 

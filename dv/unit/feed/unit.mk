@@ -4,7 +4,7 @@ UNIT_TESTS += test-feed
 
 FEED_SEEDS := 1 2 3
 FEED_SRC := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/seq/seq.f -f rtl/feed/feed.f \
-	-f $(SVA_F) dv/unit/feed/tb_feed.sv
+	-f dv/sva/feed.f dv/unit/feed/tb_feed.sv
 
 .PHONY: test-feed lint-feed test-feed-large test-feed-small
 
