@@ -189,6 +189,11 @@ Verification
        because block sums and partial sums are not visible at the top
        level. The design's results are compared with the model bit for
        bit.
+   * - DR-15 at the top level
+     - The case needs a pass that holds more than one block, which only
+       the large build has (64 K values for FP8, 128 for E2M1). On the
+       small build, where CI runs ``gemm_fp_dr15``, a pass of K = 32 holds
+       one block, so the test there checks results only.
    * - Conversion and post-process top-level tests (``cvt_*`` and
        ``pp_*``)
      - They fail and are listed in ``dv/tests/known_failures.txt``,

@@ -473,7 +473,7 @@ uint8_t Model::check_matmul(const uint8_t* bytes) const {
   if (fp && f.out_fmt == 0) return kCauseField;
 
   // what the design as built supports
-  if ((f.flags & 0x1F) || f.batch != 1 || (fp && !fp_built && !conversion_built)) return kCauseField;
+  if ((f.flags & 0x1F) || f.batch != 1) return kCauseField;
   if (!conversion_built && (f.out_fmt != (fp ? 1 : 0) || (f.output & 0x60) || f.function != 0))
     return kCauseField;
   if (check_matmul_output(bytes, false)) return kCauseField;

@@ -149,9 +149,6 @@ class Model {
   uint64_t active_rows = 0;
   // block sums and accumulator adds of FP matmuls are appended here when set
   std::string fp_log_path;
-  // FP matmuls as specified, also with conversion_built; when false they fail with FIELD as
-  // the design is built now
-  bool fp_built = false;
   // output conversion, channel vectors, special functions and post-process as specified for the
   // finished design; when false they fail with FIELD as the design is built now
   bool conversion_built = false;

@@ -19,11 +19,6 @@ constexpr uint8_t kFlagAScaled = 0x20;
 constexpr uint8_t kFlagBScaled = 0x40;
 constexpr uint64_t kAccSpacing = 24;
 
-void start_fp(Tb& tb) {
-  tb.model.fp_built = true;
-  start_engine(tb);
-}
-
 const char* format_name(uint8_t format) {
   static const char* names[] = {"s8", "u8", "e4m3", "e5m2", "e2m1"};
   return format < 5 ? names[format] : "?";
@@ -281,7 +276,7 @@ void run_fp(Tb& tb, const FpCase& fp, const std::string& name) {
 }
 
 void format_set(Tb& tb, uint8_t a_fmt, uint8_t b_fmt) {
-  start_fp(tb);
+  start_engine(tb);
   uint32_t r = tb.cfg.rows;
   std::vector<uint32_t> values = {1, 31, 32, 33, r - 1, r, r + 1, 2 * r + 17};
   // the large build runs a third of the shapes unless asked for all
@@ -347,7 +342,7 @@ void put_integer(FpCase& fp, uint32_t row, uint32_t first, uint64_t value, bool 
 
 // NaN, infinities and subnormals inside blocks
 JM_TEST(gemm_fp_specials) {
-  start_fp(tb);
+  start_engine(tb);
 
   FpCase e5;
   e5.a_fmt = kFmtE5m2;
@@ -427,7 +422,7 @@ JM_TEST(gemm_fp_specials) {
 
 // block sums scaled to FP32 overflow and into the subnormal range, ties at the rounding point
 JM_TEST(gemm_fp_scale_range) {
-  start_fp(tb);
+  start_engine(tb);
   FpCase fp;
   fp.a_fmt = kFmtE5m2;
   fp.b_fmt = kFmtE4m3;
@@ -487,7 +482,7 @@ JM_TEST(gemm_fp_scale_range) {
 
 // scale bytes past each scale row are 0xFF and must never reach a result
 JM_TEST(gemm_fp_dr15) {
-  start_fp(tb);
+  start_engine(tb);
   int index = 0;
   for (uint8_t format : {kFmtE2m1, kFmtE4m3}) {
     for (bool nan_row : {true, false}) {
@@ -509,7 +504,7 @@ JM_TEST(gemm_fp_dr15) {
 
 // matmuls of different formats follow each other with no wait, the first ones with M = 1
 JM_TEST(gemm_fp_back_to_back) {
-  start_fp(tb);
+  start_engine(tb);
   std::vector<FpCase> cases(6);
   uint8_t formats[6][2] = {{kFmtE4m3, kFmtE4m3}, {kFmtE5m2, kFmtE4m3}, {kFmtE2m1, kFmtE2m1},
                            {kFmtInt8, kFmtInt8}, {kFmtE4m3, kFmtE5m2}, {kFmtE5m2, kFmtE5m2}};
@@ -563,7 +558,7 @@ JM_TEST(gemm_fp_back_to_back) {
 
 // one pass per tile, so every drain outlasts the compute of the next tile
 JM_TEST(gemm_fp_short_k) {
-  start_fp(tb);
+  start_engine(tb);
   uint32_t c = tb.cfg.cols;
   std::vector<FpCase> cases(3);
   cases[0].a_fmt = cases[0].b_fmt = kFmtE4m3;
@@ -588,7 +583,7 @@ JM_TEST(gemm_fp_short_k) {
 
 // M = 1 and many K passes, each pass updating the same accumulator row
 JM_TEST(gemm_fp_same_row) {
-  start_fp(tb);
+  start_engine(tb);
   uint32_t k_long = tb.cfg.build == 1 ? 41 * kBlockK + 7 : 21 * kBlockK + 7;
   FpCase fp;
   fp.m = 1;
@@ -607,7 +602,7 @@ JM_TEST(gemm_fp_same_row) {
 
 // the largest K whose B fits the scratchpad
 JM_TEST(gemm_fp_max_k) {
-  start_fp(tb);
+  start_engine(tb);
   int index = 0;
   for (uint8_t format : {kFmtE4m3, kFmtE2m1}) {
     FpCase fp;
@@ -629,7 +624,7 @@ JM_TEST(gemm_fp_max_k) {
 
 // ACTIVE sampled while a long matmul runs grows by one row per cycle
 JM_TEST(gemm_fp_rate) {
-  start_fp(tb);
+  start_engine(tb);
   int index = 0;
   for (uint8_t format : {kFmtE4m3, kFmtE2m1}) {
     FpCase fp;
