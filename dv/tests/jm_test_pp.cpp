@@ -244,6 +244,41 @@ JM_TEST(pp_shapes) {
   flow.run();
 }
 
+// every special function in a post-process, at exp overflow and underflow, tanh saturation,
+// signed zeros, subnormals, infinities and NaN
+JM_TEST(pp_functions) {
+  Flow flow(tb);
+  uint32_t line = tb.cfg.line_bytes;
+  std::vector<uint32_t> values = {0x00000000, 0x80000000, 0x00000001, 0x80000001, 0x7F800000,
+                                  0xFF800000, 0x7FC00000, 0xFFC00001, 0x7F7FFFFF, 0xFF7FFFFF,
+                                  bits_of(88.72f), bits_of(88.73f), bits_of(-87.3f), bits_of(-103.9f),
+                                  bits_of(-104.0f), bits_of(16.0f), bits_of(-16.0f), bits_of(15.99f),
+                                  pow2(-12), pow2(-13), bits_of(-128.0f), bits_of(1.0f),
+                                  bits_of(-1.0f), bits_of(0.5f), bits_of(3.0f), bits_of(-2.5f)};
+  while (values.size() % 16) values.push_back(bits_of(float(int(tb.random(0, 4000)) - 2000) / 100.0f));
+  uint32_t cols = 16;
+  uint32_t rows = uint32_t(values.size()) / cols;
+  uint32_t stride = round_up(4 * cols, line);
+  flow.load(0, words(values), 4 * cols, stride);
+  uint32_t dst = 0x4000;
+  for (uint8_t function = 1; function <= 7; function++) {
+    for (uint8_t out_fmt : {kOutFp32, kOutBf16}) {
+      PostArgs a;
+      a.function = function;
+      a.out_fmt = out_fmt;
+      a.rows = rows;
+      a.cols = cols;
+      a.src_stride = stride;
+      a.dst = dst;
+      a.dst_stride = stride;
+      flow.add(cmd_post_full(flow.tag(), a), rows * cols);
+      flow.store(dst, cols * out_bytes(out_fmt), rows, stride);
+      dst += rows * stride;
+    }
+  }
+  flow.run();
+}
+
 // sub_exp and normalize on short rows and single columns, one command each
 JM_TEST(pp_row_value_shapes) {
   Flow flow(tb);
