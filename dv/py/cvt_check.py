@@ -106,6 +106,66 @@ def check_cvt(path):
     return bad == 0
 
 
+def is_nan32(bits):
+    return (bits & 0x7F800000) == 0x7F800000 and (bits & 0x7FFFFF) != 0
+
+
+def add32(a, b):
+    if is_nan32(a) or is_nan32(b):
+        return NAN[FP32]
+    result = bits_of(sf.f32_add(f32(a), f32(b)))
+    return NAN[FP32] if is_nan32(result) else result
+
+
+def max32(a, b):
+    if is_nan32(a) or is_nan32(b):
+        return NAN[FP32]
+
+    def key(v):
+        return (~v & 0xFFFFFFFF) if v >> 31 else (v | 0x80000000)
+
+    return a if key(a) >= key(b) else b
+
+
+# order of doc/interface.rst "Row reductions"
+def reduce_row(values, op):
+    combine, fill = (max32, 0xFF800000) if op == "max" else (add32, 0x80000000)
+    chunks = []
+    for first in range(0, len(values), 16):
+        level = values[first:first + 16]
+        level = level + [fill] * (16 - len(level))
+        while len(level) > 1:
+            level = [combine(level[2 * i], level[2 * i + 1]) for i in range(len(level) // 2)]
+        chunks.append(level[0])
+    partial = [fill] * 4
+    for j, chunk in enumerate(chunks):
+        partial[j % 4] = chunk if j < 4 else combine(partial[j % 4], chunk)
+    return combine(combine(partial[0], partial[1]), combine(partial[2], partial[3]))
+
+
+def check_reductions(path):
+    rows = [line.split() for line in path.read_text().split("\n") if line.strip()]
+    if not rows:
+        print(f"{path.name}: no values")
+        return False
+    bad = 0
+    for row in rows:
+        op, cols = row[0], int(row[1])
+        if op not in ("max", "sum") or len(row) != cols + 3:
+            print(f"{path.name}: unparsed line {' '.join(row[:4])}")
+            return False
+        values = [int(v, 16) for v in row[2:2 + cols]]
+        got = int(row[-1], 16)
+        want = reduce_row(values, op)
+        if want != got:
+            bad += 1
+            if bad <= 8:
+                print(f"{path.name}: {op} of {cols} columns is {got:08x} in the model, expected {want:08x}")
+    if bad:
+        print(f"{path.name}: {bad} of {len(rows)} reductions differ")
+    return bad == 0
+
+
 def reduction_depth(cols):
     chunks = (cols + 15) // 16
     return 4 + max(0, (chunks + 3) // 4 - 1) + 2
@@ -153,11 +213,13 @@ def main():
     args = parser.parse_args()
     cvt = sorted(args.folder.glob("*.cvt"))
     smx = sorted(args.folder.glob("*.smx"))
+    red = sorted(args.folder.glob("*.red"))
     failures = sum(not check_cvt(path) for path in cvt)
     failures += sum(not check_softmax(path) for path in smx)
-    files = len(cvt) + len(smx)
+    failures += sum(not check_reductions(path) for path in red)
+    files = len(cvt) + len(smx) + len(red)
     print(f"{'FAIL' if failures or not files else 'PASS'} cvt_check {len(cvt)} conversion files, "
-          f"{len(smx)} softmax files, {failures} failing")
+          f"{len(smx)} softmax files, {len(red)} reduction files, {failures} failing")
     return 1 if failures or not files else 0
 
 

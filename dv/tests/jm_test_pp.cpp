@@ -140,6 +140,36 @@ void dump_softmax(Tb& tb, const Model& model, const std::string& name, uint32_t 
   }
 }
 
+// FP32 source rows after scale and bias, and the model's reduction of each, for the
+// independent check: one line per row, op, columns, values, result
+void dump_reductions(Tb& tb, const Model& model, const std::string& name,
+                     const std::vector<std::pair<PostArgs, std::vector<uint32_t>>>& posts) {
+  std::ofstream stream(tb.options.out_dir + "/" + name + ".red");
+  char text[16];
+  uint32_t line = tb.cfg.line_bytes;
+  for (const auto& [a, source] : posts) {
+    if (!(a.flags & (kPostRowMax | kPostRowSum))) continue;
+    bool scale = a.flags & kPostScale;
+    bool bias = a.flags & kPostBias;
+    uint32_t bias_addr = scale ? round_up(a.vec + 4 * a.cols, line) : a.vec;
+    auto scales = spad_words(model, a.vec, 0, 1, a.cols);
+    auto biases = spad_words(model, bias_addr, 0, 1, a.cols);
+    auto results = spad_words(model, a.red, 0, 1, a.rows);
+    for (uint32_t r = 0; r < a.rows; r++) {
+      stream << (a.flags & kPostRowMax ? "max " : "sum ") << a.cols;
+      for (uint32_t c = 0; c < a.cols; c++) {
+        uint32_t x = source[size_t(r) * a.cols + c];
+        if (scale) x = fp32_mul(x, scales[c]);
+        if (bias) x = fp32_add(x, biases[c]);
+        std::snprintf(text, sizeof text, " %08x", x);
+        stream << text;
+      }
+      std::snprintf(text, sizeof text, " %08x\n", results[r]);
+      stream << text;
+    }
+  }
+}
+
 }  // namespace
 
 // FP8 GEMM to FP32, then row_max, sub_exp with row_sum, and normalize
@@ -219,6 +249,7 @@ JM_TEST(pp_shapes) {
   flow.load(vec, words(vectors));
 
   uint32_t base = 0;
+  std::vector<std::pair<PostArgs, std::vector<uint32_t>>> posts;
   for (const Shape& s : shapes) {
     uint32_t src_stride = round_up(4 * s.cols, line);
     std::vector<uint32_t> values(size_t(s.rows) * s.cols);
@@ -239,8 +270,10 @@ JM_TEST(pp_shapes) {
     flow.add(cmd_post_full(flow.tag(), a), s.rows * s.cols);
     flow.store(a.dst, s.cols * out_bytes(s.out_fmt), s.rows, a.dst_stride);
     if (s.flags & (kPostRowMax | kPostRowSum)) flow.store(a.red, 4 * s.rows);
+    posts.push_back({a, values});
     base = round_up(a.red + 4 * s.rows, 1024);
   }
+  dump_reductions(tb, flow.preview(), "pp_shapes", posts);
   flow.run();
 }
 
@@ -353,6 +386,7 @@ JM_TEST(pp_reduce_special) {
   std::vector<uint32_t> flat;
   for (const auto& r : rows) flat.insert(flat.end(), r.begin(), r.end());
   flow.load(0, words(flat), 4 * cols, stride);
+  std::vector<std::pair<PostArgs, std::vector<uint32_t>>> posts;
   for (uint8_t flags : {kPostRowMax, kPostRowSum}) {
     PostArgs a;
     a.flags = flags;
@@ -366,7 +400,9 @@ JM_TEST(pp_reduce_special) {
     flow.add(cmd_post_full(flow.tag(), a), n_rows * cols);
     flow.store(a.red, 4 * n_rows);
     flow.store(a.dst, 4 * cols, n_rows, stride);
+    posts.push_back({a, flat});
   }
+  dump_reductions(tb, flow.preview(), "pp_reduce_special", posts);
   flow.run();
 }
 
