@@ -56,9 +56,9 @@ if grep -q '^gemm_fp_' "$list"; then
   python_check dv/py/fp_round_check.py "$dumps"
 fi
 
-if compgen -G "$dumps/*.cvt" > /dev/null || compgen -G "$dumps/*.smx" > /dev/null; then
-  ${PYTHON:-python3} dv/py/cvt_check.py "$dumps" | tee -a "$results"
-  [[ ${PIPESTATUS[0]} -eq 0 ]] || failed=1
+if compgen -G "$dumps/*.cvt" > /dev/null || compgen -G "$dumps/*.smx" > /dev/null ||
+  compgen -G "$dumps/*.red" > /dev/null; then
+  python_check dv/py/cvt_check.py "$dumps"
 fi
 
 echo "top $build: $(grep -c '^PASS' "$results") passed, $(grep -c '^FAIL' "$results") failed, $(grep -c '^KNOWN' "$results") known failures"
