@@ -200,6 +200,61 @@ JM_TEST(pp_softmax) {
   flow.run();
 }
 
+// FP8 GEMM sums to every output format and overflow mode, with and without vectors
+JM_TEST(cvt_gemm_fp8_outputs) {
+  Flow flow(tb);
+  uint32_t line = tb.cfg.line_bytes;
+  const uint32_t m = 12;
+  const uint32_t n = 16;
+  const uint32_t k = 48;
+  std::vector<uint8_t> a(size_t(m) * k);
+  std::vector<uint8_t> b(size_t(k) * n);
+  for (auto& code : a) code = random_e4m3(tb);
+  for (auto& code : b) code = random_e5m2(tb);
+  MatmulArgs mm;
+  mm.a_fmt = 2;
+  mm.b_fmt = 3;
+  mm.m = m;
+  mm.n = n;
+  mm.k = k;
+  mm.a_stride = round_up(k, line);
+  mm.b_stride = round_up(n, line);
+  mm.a_addr = 0;
+  mm.b_addr = m * mm.a_stride;
+  mm.vec_addr = uint32_t(mm.b_addr + k * mm.b_stride);
+  flow.load(0, a, k, mm.a_stride);
+  flow.load(uint32_t(mm.b_addr), b, n, mm.b_stride);
+
+  // scales reach overflow, the subnormals of every format and zero, biases add ties and specials
+  std::vector<uint32_t> vectors = {
+      bits_of(1.0f), pow2(10),   pow2(-20), pow2(-130), bits_of(-0.75f), pow2(120), 0x80000000u, 0x7F800000u,
+      0x7FC00000u,   pow2(-8),   pow2(-14), bits_of(3.0f), bits_of(0.1f), pow2(-149), bits_of(-1.0f), pow2(5),
+      0x00000000u,   0x80000000u, bits_of(0.5f), bits_of(-448.0f), 0xFF800000u, pow2(-149), bits_of(57344.0f),
+      0x7F7FFFFFu,   bits_of(127.5f), bits_of(-128.5f), 0x7FC00000u, bits_of(1e-3f), bits_of(-0.0625f),
+      pow2(-126),    bits_of(2.0f), bits_of(-3.5f)};
+  flow.load(mm.vec_addr, words(vectors));
+
+  uint32_t c_base = round_up(mm.vec_addr + 4 * 32, line);
+  uint32_t region = m * round_up(4 * n, line);
+  int count = 0;
+  for (uint8_t mode = 0; mode < 4; mode++) {
+    for (uint8_t out_fmt = kOutFp32; out_fmt <= kOutInt8; out_fmt++) {
+      for (bool ovf_nan : {false, true}) {
+        MatmulArgs c = mm;
+        c.output = out_fmt | (ovf_nan ? kOutputOvfNan : 0) | (mode & 1 ? kOutputScale : 0) |
+                   (mode & 2 ? kOutputBias : 0);
+        c.vec_addr = (mode & 1) || !(mode & 2) ? mm.vec_addr : mm.vec_addr + 64;
+        c.c_stride = round_up(n * out_bytes(out_fmt), line);
+        c.c_addr = c_base + (count % 8) * region;
+        flow.add(cmd_matmul(flow.tag(), c), 24 * 4);
+        flow.store(uint32_t(c.c_addr), n * out_bytes(out_fmt), m, c.c_stride);
+        count++;
+      }
+    }
+  }
+  flow.run();
+}
+
 // GELU and SiLU in the drain of FP8 GEMMs, to FP32 and BF16
 JM_TEST(pp_gemm_functions) {
   Flow flow(tb);
