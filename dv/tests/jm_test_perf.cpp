@@ -33,8 +33,8 @@ uint64_t operand_bytes(const Tb& tb, const PerfShape& s) {
 }
 
 // loads A and B, then times the matmul alone; returns ACTIVE / CYCLES or a negative value
-double measure(Tb& tb, const PerfShape& s) {
-  Flow flow(tb);
+double measure(Flow& flow, const PerfShape& s) {
+  Tb& tb = flow.tb;
   uint32_t line = tb.cfg.line_bytes;
   MatmulArgs mm;
   mm.m = s.m;
@@ -82,36 +82,44 @@ std::string percent(double value) {
 
 JM_TEST(perf_gemm_512) {
   const double target = 0.90;
+  Flow flow(tb);
   PerfShape full = {512, 512, 512, kOutInt8};
-  std::string full_name = "gemm_512_spad";
-  if (operand_bytes(tb, full) > tb.cfg.spad_bytes) {
-    report(tb, full_name, "MISS", "-",
+  bool fits = operand_bytes(tb, full) <= tb.cfg.spad_bytes;
+  std::string not_built = "the sequencer's memory operands (a_mem, b_mem) are not built";
+  if (!fits)
+    report(tb, "gemm_512_streamed", "NOT_MEASURED", "-",
+           "streaming the operands from memory without added latency needs them, " + not_built);
+  report(tb, "gemm_512_memory", "NOT_MEASURED", "-/80%",
+         "operands from memory at 200-cycle latency, " + not_built);
+
+  auto measure_and_report = [&](const PerfShape& shape, const std::string& name,
+                                const std::string& label) {
+    double utilization = -1;
+    try {
+      utilization = measure(flow, shape);
+    } catch (const TestFailure& failure) {
+      report(tb, name, "NOT_MEASURED", "-", shape_name(shape) + " failed: " + failure.what());
+      throw;
+    }
+    if (utilization < 0)
+      report(tb, name, "NOT_MEASURED", "-", shape_name(shape) + " did not complete");
+    else
+      report(tb, name, utilization >= target ? "MET" : "MISS", percent(utilization) + "/90%", label);
+  };
+
+  // a shape with INT32 C that fits either build, reported under its own name
+  PerfShape reduced = tb.cfg.build == 0 ? PerfShape{512, 256, 512, kOutInt32}
+                                        : PerfShape{256, 128, 256, kOutInt32};
+  measure_and_report(reduced, "gemm_reduced_spad", "reduced shape " + shape_name(reduced) + ", not the target");
+
+  if (!fits) {
+    report(tb, "gemm_512_spad", "MISS", "-",
            "A, B and INT8 C of " + shape_name(full) + " take " +
                std::to_string(operand_bytes(tb, full) / 1024) + " KiB, the scratchpad holds " +
                std::to_string(tb.cfg.spad_bytes / 1024) + " KiB (DR-12)");
-    // a shape that fits, reported under its own name
-    PerfShape reduced = {256, 128, 256, kOutInt32};
-    double utilization = measure(tb, reduced);
-    if (utilization < 0)
-      report(tb, "gemm_reduced_spad", "NOT_MEASURED", "-", shape_name(reduced) + " did not complete");
-    else
-      report(tb, "gemm_reduced_spad", utilization >= target ? "MET" : "MISS",
-             percent(utilization) + "/90%", "reduced shape " + shape_name(reduced) + ", not the target");
-  } else {
-    double utilization = measure(tb, full);
-    if (utilization < 0)
-      report(tb, full_name, "NOT_MEASURED", "-", "the matmul " + shape_name(full) + " did not complete");
-    else
-      report(tb, full_name, utilization >= target ? "MET" : "MISS", percent(utilization) + "/90%",
-             shape_name(full) + " with A, B and C in the scratchpad");
+    return;
   }
-  if (operand_bytes(tb, full) > tb.cfg.spad_bytes)
-    report(tb, "gemm_512_streamed", "NOT_MEASURED", "-",
-           "streaming the operands from memory without added latency needs the sequencer's memory "
-           "operands (a_mem, b_mem), which are not built");
-  report(tb, "gemm_512_memory", "NOT_MEASURED", "-/80%",
-         "operands from memory at 200-cycle latency need the sequencer's memory operands "
-         "(a_mem, b_mem), which are not built");
+  measure_and_report(full, "gemm_512_spad", shape_name(full) + " with A, B and C in the scratchpad");
 }
 
 }  // namespace jm
