@@ -216,9 +216,11 @@ Targets
        512 KiB of operands. ``make perf`` prints it as a miss.
    * - 90% in scratchpad (large) and 80% from memory (both builds)
      - ``make perf`` measures the 512 x 512 x 512 INT8 GEMM with INT8 C in
-       the scratchpad on the large build and has not been run on it. It
-       needs INT8 output, which is not built. The 80% case is printed as
-       not measured, because operands in memory are not built.
+       the scratchpad on the large build, and beside it a reduced
+       512 x 256 x 512 GEMM with INT32 C. Neither has been run on the large
+       build. The full GEMM needs INT8 output, which is not built. The 80%
+       case is printed as not measured, because operands in memory are
+       not built.
    * - 90% on a reduced 256 x 128 x 256 INT8 GEMM with INT32 C, small
        build (not the target)
      - 96.6% (ACTIVE 32,768 in 33,933 cycles of the matmul alone),
