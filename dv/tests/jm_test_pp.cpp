@@ -404,6 +404,75 @@ JM_TEST(pp_row_value_shapes) {
   flow.run();
 }
 
+// random legal post-process commands, every step and format combination
+JM_TEST(pp_random) {
+  Flow flow(tb);
+  uint32_t line = tb.cfg.line_bytes;
+  int commands = tb.options.long_run ? 200 : 40;
+  auto moderate = [&tb]() {
+    uint32_t sign = tb.random(0, 1) << 31;
+    return sign | (tb.random(110, 140) << 23) | tb.random(0, 0x7FFFFF);
+  };
+  auto any_value = [&tb, &moderate]() { return tb.random(0, 7) ? moderate() : uint32_t(tb.rng()); };
+
+  uint32_t base = 0;
+  for (int i = 0; i < commands; i++) {
+    PostArgs a;
+    a.in_fmt = uint8_t(tb.random(0, 3));
+    a.rows = tb.random(1, 5);
+    a.cols = tb.random(1, 40);
+    a.ovf_nan = tb.random(0, 1);
+    uint32_t reduce = tb.random(0, 2);
+    a.flags = reduce == 1 ? kPostRowMax : reduce == 2 ? kPostRowSum : 0;
+    if (tb.random(0, 1)) a.flags |= kPostScale;
+    if (tb.random(0, 1)) a.flags |= kPostBias;
+    if (tb.random(0, 2) == 0) a.flags |= kPostNormalize;
+    if (tb.random(0, 2) == 0)
+      a.flags |= kPostSubExp;
+    else
+      a.function = uint8_t(tb.random(0, 7));
+    bool integer_in = a.in_fmt <= kKindUint32;
+    a.out_fmt = uint8_t(tb.random(kOutFp32, kOutInt8));
+    if (integer_in && tb.random(0, 5) == 0) {
+      a.out_fmt = kOutInt32;
+      a.flags = 0;
+      a.function = 0;
+    }
+
+    uint32_t in_size = a.in_fmt == kKindBf16 ? 2 : 4;
+    a.src_stride = round_up(a.cols * in_size, line);
+    a.dst_stride = round_up(a.cols * out_bytes(a.out_fmt), line);
+    std::vector<uint32_t> source(size_t(a.rows) * a.cols);
+    for (auto& value : source) {
+      value = any_value();
+      if (a.in_fmt == kKindBf16) value >>= 16;
+      if (integer_in && tb.random(0, 1)) value = uint32_t(int32_t(tb.random(0, 2000000)) - 1000000);
+    }
+    std::vector<uint32_t> row_values(a.rows);
+    for (auto& value : row_values) value = tb.random(0, 15) ? moderate() : any_value();
+    std::vector<uint32_t> vectors(2 * round_up(a.cols, line / 4));
+    for (auto& value : vectors) value = tb.random(0, 15) ? moderate() : any_value();
+
+    a.src = base;
+    a.dst = round_up(a.src + a.rows * a.src_stride, line);
+    a.row_value = round_up(a.dst + a.rows * a.dst_stride, line);
+    a.red = a.row_value + round_up(4 * a.rows, line);
+    a.vec = a.red + round_up(4 * a.rows, line);
+    base = round_up(a.vec + 4 * uint32_t(vectors.size()), 1024);
+    if (base > tb.cfg.spad_bytes / 2) base = 0;
+
+    flow.load(a.src, words(source, in_size), a.cols * in_size, a.src_stride);
+    flow.load(a.row_value, words(row_values));
+    // the bias follows the scales at the next line, or sits at vec_addr alone
+    flow.load(a.vec, words(vectors));
+    if (!(a.flags & kPostScale)) a.vec = a.vec + 4 * round_up(a.cols, line / 4);
+    flow.add(cmd_post_full(flow.tag(), a), a.rows * a.cols);
+    flow.store(a.dst, a.cols * out_bytes(a.out_fmt), a.rows, a.dst_stride);
+    flow.store(a.red, 4 * a.rows);
+  }
+  flow.run();
+}
+
 // reductions over NaN, infinities, signed zeros and sums that overflow
 JM_TEST(pp_reduce_special) {
   Flow flow(tb);
