@@ -141,6 +141,13 @@ FpLayout place(Tb& tb, const FpCase& fp, uint32_t spad_base, uint64_t mem_base, 
 
   out.a_packed = pack_rows(fp.a_fmt, fp.a, fp.m, fp.k);
   out.b_packed = pack_rows(fp.b_fmt, fp.b, fp.k, fp.n);
+  // the E2M1 nibble after an odd row end must be ignored, so it is never left 0
+  if (fp.a_fmt == kFmtE2m1 && fp.k % 2) {
+    for (uint32_t row = 1; row <= fp.m; row++) out.a_packed[row * a_row - 1] |= uint8_t(tb.random(1, 15) << 4);
+  }
+  if (fp.b_fmt == kFmtE2m1 && fp.n % 2) {
+    for (uint32_t row = 1; row <= fp.k; row++) out.b_packed[row * b_row - 1] |= uint8_t(tb.random(1, 15) << 4);
+  }
   out.a_scales = fp.a_scale;
   out.a_scales.insert(out.a_scales.end(), fp.scale_tail.begin(), fp.scale_tail.end());
   out.b_scales = fp.b_scale;
