@@ -34,7 +34,7 @@ bool fp32_is_nan(uint32_t a);
 uint32_t to_fp32(uint32_t raw, uint8_t kind);
 uint32_t convert_fp32(uint32_t value, uint8_t out_fmt, bool ovf_nan);
 
-// special function through the SFU model; returns false when the code or the model is missing
+// special function through the SFU model; false for a code without a function
 bool special_function(uint8_t code, uint32_t x, uint32_t* result);
 bool sfu_exp(uint32_t x, uint32_t* result);
 bool sfu_reciprocal(uint32_t x, uint32_t* result);

@@ -320,7 +320,7 @@ JM_TEST(pp_shapes) {
     a.dst_stride = round_up(s.cols * out_bytes(s.out_fmt), line);
     a.dst = base + s.rows * src_stride;
     a.red = round_up(a.dst + s.rows * a.dst_stride, line);
-    // scale only, or scale and bias at the next line
+    // without chan_scale the bias sits at vec_addr itself
     a.vec = (s.flags & kPostScale) || !(s.flags & kPostBias) ? vec : vec + 1024;
     flow.add(cmd_post_full(flow.tag(), a), s.rows * s.cols);
     flow.store(a.dst, s.cols * out_bytes(s.out_fmt), s.rows, a.dst_stride);
