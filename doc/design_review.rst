@@ -93,7 +93,9 @@ The state of every test is in ``dv/tests/README.rst``.
        convert as unsigned.
      - ``gemm_u8_u8_max_k`` at the largest K the scratchpad holds
        (sums near 2^29, raw INT32); top-level ``cvt_dr7_u8_sum``
-       (K = 65,536 with transposed B, INT8 and FP32 outputs)
+       (K = 65,536 with transposed B, INT8 and FP32 outputs);
+       ``cvt_uint32_limits`` (0xFE010000 and other UINT32 sums above 2^31
+       converted by a post-process)
    * - DR-8
      - critical
      - Large build, FP8, M = N = 512, K = 128: a tile computes in 1,024
