@@ -492,8 +492,10 @@ uint8_t Model::check_matmul(const uint8_t* bytes) const {
   if (a_end > cfg.spad_bytes || b_end > cfg.spad_bytes || c_end > cfg.spad_bytes)
     return kCauseRange;
   uint64_t blocks = (f.k + kBlockK - 1) / kBlockK;
-  if ((f.flags & kFlagAScaled) && f.a_scale_addr + f.m * blocks > cfg.spad_bytes) return kCauseRange;
-  if ((f.flags & kFlagBScaled) && f.b_scale_addr + f.n * blocks > cfg.spad_bytes) return kCauseRange;
+  if ((f.flags & kFlagAScaled) && f.a_scale_addr + f.m * blocks > cfg.spad_bytes)
+    return kCauseRange;
+  if ((f.flags & kFlagBScaled) && f.b_scale_addr + f.n * blocks > cfg.spad_bytes)
+    return kCauseRange;
   return check_matmul_output(bytes, true);
 }
 
@@ -642,12 +644,14 @@ void Model::exec_matmul(const uint8_t* bytes) {
   std::vector<uint8_t> b(size_t(f.k) * f.n);
   for (uint32_t m = 0; m < f.m; m++) {
     uint64_t row = f.a_addr + uint64_t(m) * f.a_stride;
-    for (uint64_t i = 0; i < stored_row(f.a_fmt, f.k); i++) undefined |= spad_undefined[row + i] != 0;
+    for (uint64_t i = 0; i < stored_row(f.a_fmt, f.k); i++)
+      undefined |= spad_undefined[row + i] != 0;
     for (uint32_t k = 0; k < f.k; k++) a[size_t(m) * f.k + k] = element_code(spad, f.a_fmt, row, k);
   }
   for (uint32_t k = 0; k < f.k; k++) {
     uint64_t row = f.b_addr + uint64_t(k) * f.b_stride;
-    for (uint64_t i = 0; i < stored_row(f.b_fmt, f.n); i++) undefined |= spad_undefined[row + i] != 0;
+    for (uint64_t i = 0; i < stored_row(f.b_fmt, f.n); i++)
+      undefined |= spad_undefined[row + i] != 0;
     for (uint32_t n = 0; n < f.n; n++) b[size_t(k) * f.n + n] = element_code(spad, f.b_fmt, row, n);
   }
 
@@ -655,16 +659,14 @@ void Model::exec_matmul(const uint8_t* bytes) {
   uint8_t kind;
   if (fp) {
     FpGemm gemm{f.a_fmt, f.b_fmt, f.m, f.n, f.k, std::move(a), std::move(b), {}, {}};
-    uint64_t scale_bytes_a = uint64_t(f.m) * gemm.blocks();
-    uint64_t scale_bytes_b = uint64_t(f.n) * gemm.blocks();
-    if (f.flags & kFlagAScaled) {
-      gemm.a_scale.assign(spad.begin() + f.a_scale_addr, spad.begin() + f.a_scale_addr + scale_bytes_a);
-      for (uint64_t i = 0; i < scale_bytes_a; i++) undefined |= spad_undefined[f.a_scale_addr + i] != 0;
-    }
-    if (f.flags & kFlagBScaled) {
-      gemm.b_scale.assign(spad.begin() + f.b_scale_addr, spad.begin() + f.b_scale_addr + scale_bytes_b);
-      for (uint64_t i = 0; i < scale_bytes_b; i++) undefined |= spad_undefined[f.b_scale_addr + i] != 0;
-    }
+    auto gather_scales = [&](uint64_t addr, uint64_t bytes, std::vector<uint8_t>& scales) {
+      scales.assign(spad.begin() + addr, spad.begin() + addr + bytes);
+      for (uint64_t i = 0; i < bytes; i++) undefined |= spad_undefined[addr + i] != 0;
+    };
+    if (f.flags & kFlagAScaled)
+      gather_scales(f.a_scale_addr, uint64_t(f.m) * gemm.blocks(), gemm.a_scale);
+    if (f.flags & kFlagBScaled)
+      gather_scales(f.b_scale_addr, uint64_t(f.n) * gemm.blocks(), gemm.b_scale);
     std::FILE* log = fp_log_path.empty() ? nullptr : std::fopen(fp_log_path.c_str(), "a");
     c = fp_gemm(gemm, log);
     if (log) std::fclose(log);

@@ -193,7 +193,8 @@ std::vector<uint32_t> fp_gemm(const FpGemm& gemm, std::FILE* log) {
               block.plus_inf = true;
             continue;
           }
-          s128 product = s128(x.magnitude * y.magnitude) << (x.exponent + y.exponent - kGridExponent);
+          int shift = x.exponent + y.exponent - kGridExponent;
+          s128 product = s128(x.magnitude * y.magnitude) << shift;
           block.sum += negative ? -product : product;
         }
 

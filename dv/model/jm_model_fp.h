@@ -6,7 +6,13 @@
 
 namespace jm {
 
-enum InputFormat : uint8_t { kFmtInt8 = 0, kFmtUint8 = 1, kFmtE4m3 = 2, kFmtE5m2 = 3, kFmtE2m1 = 4 };
+enum InputFormat : uint8_t {
+  kFmtInt8 = 0,
+  kFmtUint8 = 1,
+  kFmtE4m3 = 2,
+  kFmtE5m2 = 3,
+  kFmtE2m1 = 4,
+};
 
 constexpr uint32_t kBlockK = 32;
 constexpr uint32_t kF32Nan = 0x7FC00000;

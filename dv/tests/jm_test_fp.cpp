@@ -143,10 +143,12 @@ FpLayout place(Tb& tb, const FpCase& fp, uint32_t spad_base, uint64_t mem_base, 
   out.b_packed = pack_rows(fp.b_fmt, fp.b, fp.k, fp.n);
   // the E2M1 nibble after an odd row end must be ignored, so it is never left 0
   if (fp.a_fmt == kFmtE2m1 && fp.k % 2) {
-    for (uint32_t row = 1; row <= fp.m; row++) out.a_packed[row * a_row - 1] |= uint8_t(tb.random(1, 15) << 4);
+    for (uint32_t row = 1; row <= fp.m; row++)
+      out.a_packed[row * a_row - 1] |= uint8_t(tb.random(1, 15) << 4);
   }
   if (fp.b_fmt == kFmtE2m1 && fp.n % 2) {
-    for (uint32_t row = 1; row <= fp.k; row++) out.b_packed[row * b_row - 1] |= uint8_t(tb.random(1, 15) << 4);
+    for (uint32_t row = 1; row <= fp.k; row++)
+      out.b_packed[row * b_row - 1] |= uint8_t(tb.random(1, 15) << 4);
   }
   out.a_scales = fp.a_scale;
   out.a_scales.insert(out.a_scales.end(), fp.scale_tail.begin(), fp.scale_tail.end());
@@ -256,7 +258,8 @@ void dump_case(Tb& tb, const FpCase& fp, const FpLayout& layout, const std::stri
 // one GEMM alone in the ring, compared with the model and dumped for the Python checks
 void run_fp(Tb& tb, const FpCase& fp, const std::string& name) {
   FpLayout layout = place(tb, fp, 0, kSourceBase, kDestBase);
-  if (layout.spad_end > tb.cfg.spad_bytes) tb.fatal("case does not fit the scratchpad: " + case_text(fp));
+  if (layout.spad_end > tb.cfg.spad_bytes)
+    tb.fatal("case does not fit the scratchpad: " + case_text(fp));
   uint64_t active_before = tb.read_counter(reg::kActiveLo);
   uint64_t model_active_before = tb.model.active_rows;
   int errors_before = tb.errors();
@@ -342,7 +345,8 @@ uint8_t e5m2_code(uint32_t value, int exponent, bool negative) {
 // A row elements whose products with B = 1.0 sum exactly to value x 2^-14, three bits each
 void put_integer(FpCase& fp, uint32_t row, uint32_t first, uint64_t value, bool negative) {
   for (uint32_t i = 0; i < 9; i++)
-    at(fp.a, fp.k, row, first + i) = e5m2_code(uint32_t(value >> (3 * i)) & 7, int(3 * i) - 14, negative);
+    at(fp.a, fp.k, row, first + i) =
+        e5m2_code(uint32_t(value >> (3 * i)) & 7, int(3 * i) - 14, negative);
 }
 
 }  // namespace
@@ -515,7 +519,8 @@ JM_TEST(gemm_fp_back_to_back) {
   std::vector<FpCase> cases(6);
   uint8_t formats[6][2] = {{kFmtE4m3, kFmtE4m3}, {kFmtE5m2, kFmtE4m3}, {kFmtE2m1, kFmtE2m1},
                            {kFmtInt8, kFmtInt8}, {kFmtE4m3, kFmtE5m2}, {kFmtE5m2, kFmtE5m2}};
-  uint32_t shapes[6][3] = {{1, 9, 40}, {1, 17, 64}, {3, 12, 96}, {2, 5, 33}, {1, 8, 32}, {4, 3, 45}};
+  uint32_t shapes[6][3] = {{1, 9, 40}, {1, 17, 64}, {3, 12, 96},
+                           {2, 5, 33}, {1, 8, 32},  {4, 3, 45}};
   std::vector<FpLayout> layouts;
   std::vector<Cmd> loads;
   std::vector<Cmd> matmuls;
@@ -538,7 +543,8 @@ JM_TEST(gemm_fp_back_to_back) {
       for (auto& code : fp.a) code = uint8_t(tb.rng());
       for (auto& code : fp.b) code = uint8_t(tb.rng());
     }
-    layouts.push_back(place(tb, fp, spad, kSourceBase + 0x100000ull * i, kDestBase + 0x10000ull * i));
+    layouts.push_back(
+        place(tb, fp, spad, kSourceBase + 0x100000ull * i, kDestBase + 0x10000ull * i));
     spad = layouts.back().spad_end;
     auto cmds = load_commands(tb, fp, layouts.back(), uint16_t(16 * i));
     loads.insert(loads.end(), cmds.begin(), cmds.end());
@@ -658,7 +664,8 @@ JM_TEST(gemm_fp_rate) {
       if (active >= rows || tb.cycle > limit) break;
       tb.tick(tb.random(20, 60));
     }
-    tb.check(samples.back().second == rows, "ACTIVE grew by " + std::to_string(samples.back().second) +
+    tb.check(samples.back().second == rows, "ACTIVE grew by " +
+                                                std::to_string(samples.back().second) +
                                                 ", expected " + std::to_string(rows));
     // the slope between the first sample past 10% and the last before 90% of the rows
     size_t first = 0;
@@ -670,15 +677,17 @@ JM_TEST(gemm_fp_rate) {
     if (first == 0 || last <= first) tb.fatal("too few ACTIVE samples inside the passes");
     double rate = double(samples[last].second - samples[first].second) /
                   double(samples[last].first - samples[first].first);
-    tb.note(std::string(format_name(format)) + " rows per cycle " + std::to_string(rate) + " over " +
-            std::to_string(samples[last].first - samples[first].first) + " cycles");
-    tb.check(rate >= 0.98 && rate <= 1.01, "rows per cycle during passes is " + std::to_string(rate));
+    tb.note(std::string(format_name(format)) + " rows per cycle " + std::to_string(rate) +
+            " over " + std::to_string(samples[last].first - samples[first].first) + " cycles");
+    tb.check(rate >= 0.98 && rate <= 1.01,
+             "rows per cycle during passes is " + std::to_string(rate));
 
     tb.submit({store_command(fp, layout, 6)});
     tb.wait_idle(fp_budget(tb, fp));
     int errors_before = tb.errors();
     tb.compare_with_model();
-    if (tb.errors() == errors_before) dump_case(tb, fp, layout, "gemm_fp_rate_" + std::to_string(index));
+    if (tb.errors() == errors_before)
+      dump_case(tb, fp, layout, "gemm_fp_rate_" + std::to_string(index));
     index++;
   }
 }
