@@ -63,7 +63,8 @@ def check(path):
         if want != got:
             failures += 1
             if failures <= 5:
-                print(f"{path.name}:{number}: {line.strip()} gives 0x{got:08x}, SoftFloat 0x{want:08x}")
+                print(f"{path.name}:{number}: {line.strip()} gives 0x{got:08x}, "
+                      f"SoftFloat 0x{want:08x}")
     if failures:
         print(f"{path.name}: {failures} roundings differ")
     if counts["add"] == 0:
