@@ -657,7 +657,8 @@ JM_TEST(gemm_fp_rate) {
     uint64_t rows = fp_rows(tb, fp);
     tb.submit({cmd_matmul(5, layout.mm)});
     std::vector<std::pair<uint64_t, uint64_t>> samples;
-    uint64_t limit = tb.cycle + fp_budget(tb, fp);
+    // a matmul at full rate ends within a few times its rows, so a stalled one is caught early
+    uint64_t limit = tb.cycle + 20000 + 4 * rows;
     for (;;) {
       uint64_t active = tb.read_reg(reg::kActiveLo) - uint32_t(start);
       samples.push_back({tb.cycle, active});
