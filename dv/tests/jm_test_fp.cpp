@@ -47,6 +47,8 @@ struct FpCase {
   uint32_t scale_offset = 0;
   // bytes loaded after the last scale row
   std::vector<uint8_t> scale_tail;
+  // lines added to every row stride
+  uint32_t stride_pad = 0;
 
   uint32_t blocks() const { return (k + kBlockK - 1) / kBlockK; }
 };
@@ -131,9 +133,9 @@ FpLayout place(Tb& tb, const FpCase& fp, uint32_t spad_base, uint64_t mem_base, 
   mm.k = fp.k;
   uint32_t a_row = stored_bytes(fp.a_fmt, fp.k);
   uint32_t b_row = stored_bytes(fp.b_fmt, fp.n);
-  mm.a_stride = round_up(a_row, line);
-  mm.b_stride = round_up(b_row, line);
-  mm.c_stride = round_up(4 * fp.n, line);
+  mm.a_stride = round_up(a_row, line) + fp.stride_pad * line;
+  mm.b_stride = round_up(b_row, line) + fp.stride_pad * line;
+  mm.c_stride = round_up(4 * fp.n, line) + fp.stride_pad * line;
   mm.a_addr = round_up(spad_base, line);
   mm.b_addr = mm.a_addr + uint64_t(fp.m) * mm.a_stride;
   mm.c_addr = mm.b_addr + uint64_t(fp.k) * mm.b_stride;
@@ -591,6 +593,26 @@ JM_TEST(gemm_fp_short_k) {
   for (size_t i = 0; i < cases.size(); i++) {
     fill_random(tb, cases[i]);
     run_fp(tb, cases[i], "gemm_fp_short_k_" + std::to_string(i));
+  }
+}
+
+// two M tiles, three N tiles and several passes in one matmul, strides longer than a row
+JM_TEST(gemm_fp_tiles) {
+  start_engine(tb);
+  uint32_t c = tb.cfg.cols;
+  int index = 0;
+  for (uint8_t format : {kFmtE4m3, kFmtE2m1}) {
+    FpCase fp;
+    fp.a_fmt = format;
+    fp.b_fmt = format == kFmtE2m1 ? kFmtE2m1 : kFmtE5m2;
+    fp.m = 520;
+    fp.n = format == kFmtE2m1 || tb.cfg.build == 0 ? 2 * c + 1 : 17;
+    fp.k = tb.cfg.build == 1 ? 100 : 200;
+    fp.a_scaled = true;
+    fp.b_scaled = true;
+    fp.stride_pad = 1;
+    fill_random(tb, fp);
+    run_fp(tb, fp, "gemm_fp_tiles_" + std::to_string(index++));
   }
 }
 
