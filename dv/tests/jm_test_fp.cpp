@@ -715,4 +715,87 @@ JM_TEST(gemm_fp_rate) {
   }
 }
 
+namespace {
+
+const uint8_t kSpecialCodes[3][4] = {
+    {kE4m3Nan, 0xFF, 0x7E, 0x01},
+    {kE5m2PlusInf, kE5m2MinusInf, kE5m2Nan, 0x01},
+    {0x0, 0x8, 0x1, 0x9},
+};
+
+// a few NaN, infinity and subnormal codes and extreme scales
+void add_specials(Tb& tb, FpCase& fp) {
+  auto pick = [&](std::vector<uint8_t>& codes) -> uint8_t& {
+    return codes[tb.random(0, uint32_t(codes.size() - 1))];
+  };
+  for (int i = 0; i < 3; i++) {
+    pick(fp.a) = kSpecialCodes[fp.a_fmt - kFmtE4m3][tb.random(0, 3)];
+    pick(fp.b) = kSpecialCodes[fp.b_fmt - kFmtE4m3][tb.random(0, 3)];
+  }
+  const uint8_t scales[3] = {kScaleNan, 0, 254};
+  if (fp.a_scaled) pick(fp.a_scale) = scales[tb.random(0, 2)];
+  if (fp.b_scaled) pick(fp.b_scale) = scales[tb.random(0, 2)];
+}
+
+}  // namespace
+
+// rings of three random FP GEMMs under memory backpressure and latency
+JM_TEST(gemm_fp_random) {
+  start_engine(tb);
+  tb.axi.cfg.max_latency = 60;
+  tb.axi.cfg.arready_rate = 0.5;
+  tb.axi.cfg.rvalid_rate = 0.6;
+  tb.axi.cfg.wready_rate = 0.6;
+  const uint8_t pairs[5][2] = {{kFmtE4m3, kFmtE4m3},
+                               {kFmtE4m3, kFmtE5m2},
+                               {kFmtE5m2, kFmtE4m3},
+                               {kFmtE5m2, kFmtE5m2},
+                               {kFmtE2m1, kFmtE2m1}};
+  for (int round = 0; round < 5; round++) {
+    std::vector<FpCase> cases(3);
+    std::vector<FpLayout> layouts;
+    std::vector<Cmd> ring;
+    uint32_t spad = 0;
+    uint64_t work = 0;
+    for (size_t i = 0; i < cases.size(); i++) {
+      FpCase& fp = cases[i];
+      uint32_t pair = tb.random(0, 4);
+      fp.a_fmt = pairs[pair][0];
+      fp.b_fmt = pairs[pair][1];
+      fp.m = tb.random(1, 80);
+      fp.n = tb.random(1, 40);
+      fp.k = tb.random(1, 200);
+      fp.a_scaled = tb.random(0, 1);
+      fp.b_scaled = tb.random(0, 1);
+      fp.ovf_nan = tb.random(0, 1);
+      fp.stride_pad = tb.random(0, 1);
+      fp.scale_offset = tb.random(0, 7);
+      fill_random(tb, fp);
+      if (tb.random(0, 2) == 0) add_specials(tb, fp);
+      layouts.push_back(
+          place(tb, fp, spad, kSourceBase + 0x100000ull * i, kDestBase + 0x10000ull * i));
+      spad = layouts.back().spad_end;
+      std::vector<Cmd> loads = load_commands(tb, fp, layouts.back(), uint16_t(16 * i));
+      ring.insert(ring.end(), loads.begin(), loads.end());
+      ring.push_back(cmd_matmul(uint16_t(16 * i + 4), layouts.back().mm));
+      ring.push_back(store_command(fp, layouts.back(), uint16_t(16 * i + 5)));
+      work += fp_budget(tb, fp);
+    }
+    if (spad > tb.cfg.spad_bytes) tb.fatal("random cases do not fit the scratchpad");
+    tb.submit(ring);
+    std::string name = "gemm_fp_random_" + std::to_string(round);
+    tb.model.fp_log_path = tb.options.out_dir + "/" + name + ".fplog";
+    tb.wait_idle(work);
+    tb.model.fp_log_path.clear();
+    int errors_before = tb.errors();
+    tb.compare_with_model();
+    if (tb.errors() != errors_before) {
+      for (const auto& fp : cases) tb.note("failing round with " + case_text(fp));
+      continue;
+    }
+    for (size_t i = 0; i < cases.size(); i++)
+      dump_case(tb, cases[i], layouts[i], name + "_" + std::to_string(i));
+  }
+}
+
 }  // namespace jm
