@@ -7,8 +7,15 @@ SHELL := /bin/bash
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
-PYTHON ?= python3
 JOBS ?= $(shell nproc)
+
+# every target runs in parallel unless the command line sets its own job count
+ifeq ($(MAKELEVEL),0)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+MAKEFLAGS += --output-sync=target
+endif
 
 BUILD_DIR := build
 RTL_F := rtl/jm_mxu.f
@@ -22,54 +29,139 @@ build_param_small := jm_pkg::JM_BUILD_SMALL
 build_value_large := 0
 build_value_small := 1
 
-# the large build is checked module by module, because flattening it takes
-# more memory than a flow machine has, the small build also flattened
-elab_script_large := syn/elab_check.ys
-elab_script_small := syn/elab_flat.ys
-elab_read_large := --keep-hierarchy
-elab_read_small :=
+# python environment
+VENV := build/venv
+HOST_PYTHON ?= python3
+PYTHON ?= $(abspath $(VENV))/bin/python
+PY_REQUIREMENTS := dv/py/requirements.txt
+VENV_STAMP := $(VENV)/requirements.txt
+PYTHON_DEPS := $(if $(filter $(abspath $(VENV))/bin/python,$(PYTHON)),$(VENV_STAMP))
 
+# Verilator compiles through the make job server, so no -j is given here. A fixed -j would
+# start its own compile jobs beside every other build.
 VERILATOR_WARN := -Wall
 VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique \
-	-CFLAGS -O1 -CFLAGS -std=c++17 --output-split 20000 -j $(JOBS)
+	-CFLAGS -O1 -CFLAGS -std=c++17 --output-split 20000
+
+# Verilator's makefiles compile through ccache when it is installed. The mutant copies and the
+# testbenches that share the Verilator runtime then reuse the objects of unchanged files.
+OBJCACHE ?= $(shell command -v ccache)
+CCACHE_DIR ?= $(abspath build/ccache)
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 UNIT_TESTS :=
 
-export PYTHON
+export PYTHON OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 
-.PHONY: help lint elab test clean tools ci mutants
+.PHONY: help lint elab test clean tools venv ci mutants
 
 help:
-	@echo "targets: ci lint elab test mutants test-<unit> test-top test-top-long clean"
+	@echo "targets: ci lint elab test mutants test-<unit> test-top test-top-long venv clean"
 
-# tools must be present; a missing one fails the target
-tools:
+# tools and pinned python packages must be present; a missing one fails the target
+define PY_PIN_CHECK
+import sys
+from importlib.metadata import PackageNotFoundError, version
+
+def installed(name):
+    try:
+        return version(name)
+    except PackageNotFoundError:
+        return "none"
+
+wrong = []
+for line in open(sys.argv[1]):
+    pin = line.split("#")[0].strip()
+    if not pin:
+        continue
+    name, _, wanted = pin.partition("==")
+    if not wanted or installed(name) != wanted:
+        wrong.append(f"{pin} (installed: {installed(name)})")
+if wrong:
+    sys.exit("python packages: " + ", ".join(wrong))
+endef
+export PY_PIN_CHECK
+
+tools: $(PYTHON_DEPS)
 	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) $(PYTHON) g++; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+	@$(PYTHON) -c "$$PY_PIN_CHECK" $(PY_REQUIREMENTS)
+
+venv: $(VENV_STAMP)
+
+# several makes may start at once in a shared tree, so the environment is built under a lock
+$(VENV_STAMP): $(PY_REQUIREMENTS)
+	@mkdir -p $(dir $(VENV))
+	flock $(VENV).lock bash -c 'cmp -s $< $@ || { \
+	  $(HOST_PYTHON) -m venv --clear $(VENV) && \
+	  $(VENV)/bin/python -m pip install --quiet --disable-pip-version-check -r $< && \
+	  cp $< $@; }'
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tests/top.mk
 -include dv/tests/perf.mk
 
-lint: tools $(foreach build,$(BUILDS),lint-$(build))
+# lint
+.PHONY: lint-large lint-small lint-verilator-small lint-verilator-large-column \
+	lint-verilator-large-top lint-slang-large lint-slang-small
 
-lint-%: tools
-	@echo "lint verilator $*"
+lint: tools .WAIT lint-large lint-small
+
+lint-small: lint-verilator-small lint-slang-small
+lint-large: lint-verilator-large-column lint-verilator-large-top lint-slang-large
+
+lint-verilator-small: tools
 	$(VERILATOR) --lint-only $(VERILATOR_WARN) dv/lint/waivers.vlt \
-	  -f $(RTL_F) -f $(MODELS_F) --top-module $(TOP) -GBUILD=$(build_value_$*)
-	@echo "lint slang $*"
+	  -f $(RTL_F) -f $(MODELS_F) --top-module $(TOP) -GBUILD=$(build_value_small)
+
+lint-slang-large lint-slang-small: lint-slang-%: tools
 	$(SLANG) -q -f $(RTL_F) -f $(MODELS_F) --top $(TOP) -G BUILD=$(build_param_$*)
 
-elab: tools $(foreach build,$(BUILDS),elab-$(build))
+# The large PE column is linted on its own, and the top level sees only its ports through a
+# shell module generated from jm_pe_col_large.sv. Linting all 4,096 PEs in one run takes
+# about 14 minutes and 4.5 GB.
+LARGE_COLUMN := jm_pe_col_large
+LARGE_COLUMN_SV := rtl/array/$(LARGE_COLUMN).sv
+LINT_SHELL_DIR := $(BUILD_DIR)/lint/shell
 
-elab-%: tools
+lint-verilator-large-column: tools
+	$(VERILATOR) --lint-only $(VERILATOR_WARN) dv/lint/waivers.vlt \
+	  rtl/jm_pkg.sv -f rtl/array/array.f --top-module $(LARGE_COLUMN)
+
+$(LINT_SHELL_DIR)/jm_mxu.f: $(LARGE_COLUMN_SV) $(RTL_F) rtl/array/array.f
+	@mkdir -p $(@D)
+	sed -n '/^module $(LARGE_COLUMN)\b/,/^);/p' $(LARGE_COLUMN_SV) > $(@D)/$(LARGE_COLUMN).sv
+	echo endmodule >> $(@D)/$(LARGE_COLUMN).sv
+	grep -q '^);' $(@D)/$(LARGE_COLUMN).sv
+	grep -qx '$(LARGE_COLUMN_SV)' rtl/array/array.f
+	sed 's#^$(LARGE_COLUMN_SV)$$#$(@D)/$(LARGE_COLUMN).sv#' rtl/array/array.f > $(@D)/array.f
+	grep -qx -- '-f rtl/array/array.f' $(RTL_F)
+	sed 's#^-f rtl/array/array.f$$#-f $(@D)/array.f#' $(RTL_F) > $@
+
+lint-verilator-large-top: tools $(LINT_SHELL_DIR)/jm_mxu.f
+	$(VERILATOR) --lint-only $(VERILATOR_WARN) dv/lint/waivers.vlt \
+	  -f $(LINT_SHELL_DIR)/jm_mxu.f -f $(MODELS_F) --top-module $(TOP) -GBUILD=$(build_value_large)
+
+# elaboration
+.PHONY: elab-large elab-small elab-large-column elab-large-top
+
+ELAB_READ := read_slang -f syn/macros.f -f $(RTL_F)
+
+elab: tools .WAIT elab-large elab-small
+elab-large: elab-large-column elab-large-top
+
+elab-small elab-large-column elab-large-top: tools
 	@mkdir -p $(BUILD_DIR)/elab
-	@echo "elab yosys $*"
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
-	  -p "read_slang $(elab_read_$*) -f syn/macros.f -f $(RTL_F) --top $(TOP) -G BUILD=$(build_param_$*); script $(elab_script_$*)"
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$(@:elab-%=%).log -p "$(elab_read_$@); script syn/elab_flat.ys"
 
-test: tools $(UNIT_TESTS) test-top
+elab_read_elab-small := $(ELAB_READ) --top $(TOP) -G BUILD=$(build_param_small)
+elab_read_elab-large-column := $(ELAB_READ) --top $(LARGE_COLUMN)
+elab_read_elab-large-top := $(ELAB_READ) --blackboxed-module $(LARGE_COLUMN) --top $(TOP) \
+	-G BUILD=$(build_param_large)
+
+# tests
+test: tools .WAIT test-top $(UNIT_TESTS)
 
 MUTANT_UNITS ?= regs,cmd,axi,dma,seq,spad,feed,array,colred,acc,vpu
 MUTANT_JOBS ?= $(JOBS)
@@ -78,7 +170,20 @@ MUTANT_JOBS ?= $(JOBS)
 mutants: tools
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
 
-ci: lint test elab mutants
+# The tool check runs alone first, because make postpones every target that waits on a running
+# prerequisite until all other startable targets have started. Each target then runs in a make
+# of its own that shares the job slots, so its finish time is printed as soon as it ends.
+CI_START := $(shell date +%s)
+CI_TARGETS := lint elab test mutants
+
+.PHONY: $(addprefix ci-,$(CI_TARGETS))
+
+ci: tools .WAIT $(addprefix ci-,$(CI_TARGETS))
+
+$(addprefix ci-,$(CI_TARGETS)): ci-%:
+	@$(MAKE) --no-print-directory $* || \
+	  { echo "ci: $* failed after $$(( $$(date +%s) - $(CI_START) )) s"; exit 1; }
+	@echo "ci: $* passed after $$(( $$(date +%s) - $(CI_START) )) s"
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,4 +1,4 @@
-hierarchy -check -top jm_mxu_top
+hierarchy -check
 proc
 opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr

@@ -17,3 +17,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/jm_mxu_top.sv" -match "*spad_unit_rsp*"
 
 // the SFU packages are read only where jm_sfu is instantiated
 lint_off -rule UNUSEDPARAM -file "*rtl/sfu/jm_sfu_*pkg.sv"
+
+// the large-build top level is linted against a port-only shell of the PE column
+lint_off -rule UNDRIVEN -file "*/lint/shell/jm_pe_col_large.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/lint/shell/jm_pe_col_large.sv"

@@ -2,11 +2,13 @@
 """Apply each mutant of the table to a copy of the tree and run its test."""
 
 import argparse
-import re
 import csv
+import os
+import re
 import shutil
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -40,6 +42,33 @@ def run(tree, target, timeout, log):
     if BUILD_ERROR.search(log.read_text(errors="replace")):
         return "no build"
     return "killed"
+
+
+class JobSlots:
+    """Job slots shared with the calling make through its job server, when there is one."""
+
+    def __init__(self):
+        self.fifo = None
+        self.lock = threading.Lock()
+        self.own_slot_free = True
+        for flag in os.environ.get("MAKEFLAGS", "").split():
+            if flag.startswith("--jobserver-auth=fifo:"):
+                self.fifo = os.open(flag.split(":", 1)[1], os.O_RDWR)
+
+    # the slot of this process runs one mutant, every other mutant takes a token first
+    def take(self):
+        with self.lock:
+            if self.own_slot_free or self.fifo is None:
+                self.own_slot_free = False
+                return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own_slot_free = True
+        else:
+            os.write(self.fifo, token)
 
 
 def mutant(row, timeout):
@@ -84,8 +113,17 @@ def main():
     failures = 0
     killed = 0
     print(f"{'id':>3} {'unit':8} {'test':18} result", flush=True)
+    slots = JobSlots()
+
+    def one(row):
+        token = slots.take()
+        try:
+            return mutant(row, args.timeout)
+        finally:
+            slots.give(token)
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, result in pool.map(lambda row: mutant(row, args.timeout), rows):
+        for row, result in pool.map(one, rows):
             if result == "killed":
                 killed += 1
             if row["id"] in known:

@@ -9,9 +9,11 @@ TOP_RUN := dv/tests/run_top.sh
 TOP_KNOWN := dv/tests/known_failures.txt
 
 # the large array columns are compiled once as a hierarchical block. The dataflow optimization
-# is off and four jobs compile separate files to keep the C++ compiler within memory
+# is off and four jobs compile separate files to keep the C++ compiler within memory. The small
+# build is the longest step of make test, so it compiles with four jobs of its own rather than
+# with the free slots of the make job server.
 TOP_VFLAGS_large := --hierarchical dv/tests/top.vlt -fno-dfg --build-jobs 4 --output-groups 0
-TOP_VFLAGS_small :=
+TOP_VFLAGS_small := --build-jobs 4
 
 .PHONY: test-top test-top-large test-top-long top-model-selftest top-force
 
@@ -20,7 +22,8 @@ top-force:
 
 $(BUILD_DIR)/top-%/jm_top_tb: $(TOP_HARNESS_DEPS) top-force
 	@mkdir -p $(BUILD_DIR)/top-$*
-	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal $(TOP_VFLAGS_$*) \
+	@echo "top $*: build"
+	@$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal $(TOP_VFLAGS_$*) \
 	  -f $(RTL_F) -f $(MODELS_F) -f $(TOP_SVA_F) --top-module $(TOP) -GBUILD=$(build_value_$*) \
 	  --Mdir $(BUILD_DIR)/top-$* -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_$*) \
 	  $(TOP_HARNESS_SRCS) > $(BUILD_DIR)/top-$*/build.log 2>&1 || \
@@ -33,20 +36,34 @@ $(BUILD_DIR)/top-model/jm_model_selftest: dv/model/jm_model_selftest.cpp $(TOP_M
 top-model-selftest: $(BUILD_DIR)/top-model/jm_model_selftest
 	$(BUILD_DIR)/top-model/jm_model_selftest
 
-# each build is built and run on its own, so one that fails to build does not stop the other
+# Every test of a list is its own target, so tests run side by side. A test target records
+# PASS, FAIL or KNOWN and succeeds, and the summary target fails on any FAIL or missing result.
 TOP_BUILDS ?= small
+TOP_MODE ?=
 
-test-top: top-model-selftest $(foreach build,$(TOP_BUILDS),$(BUILD_DIR)/top-$(build)/jm_top_tb)
-	@status=0; \
-	$(foreach build,$(TOP_BUILDS),$(TOP_RUN) $(build) $(BUILD_DIR)/top-$(build) \
-	  dv/tests/top_$(build).list $(TOP_KNOWN) || status=1;) \
-	exit $$status
+top_tests = $(shell awk '$$1 !~ /^#/ && NF { print $$1 }' dv/tests/top_$(1).list)
+top_seed = $(shell awk '$$1 == "$(2)" { print $$2; exit }' dv/tests/top_$(1).list)
+
+define top_build_rules
+.PHONY: top-prepare-$(1) test-top-$(1)-summary $(foreach test,$(call top_tests,$(1)),top-$(1)-$(test))
+
+top-prepare-$(1):
+	@rm -rf $(BUILD_DIR)/top-$(1)/dumps $(BUILD_DIR)/top-$(1)/results
+	@mkdir -p $(BUILD_DIR)/top-$(1)/dumps $(BUILD_DIR)/top-$(1)/results $(BUILD_DIR)/top-$(1)/logs
+
+$(foreach test,$(call top_tests,$(1)),top-$(1)-$(test)): top-$(1)-%: $(BUILD_DIR)/top-$(1)/jm_top_tb top-prepare-$(1)
+	@$(TOP_RUN) test $(1) $(BUILD_DIR)/top-$(1) $(TOP_KNOWN) $$* $$(call top_seed,$(1),$$*) $(TOP_MODE)
+
+test-top-$(1)-summary: top-model-selftest $(PYTHON_DEPS) $(foreach test,$(call top_tests,$(1)),top-$(1)-$(test))
+	@$(TOP_RUN) summary $(1) $(BUILD_DIR)/top-$(1) dv/tests/top_$(1).list
+endef
+
+$(foreach build,$(sort $(TOP_BUILDS) large small),$(eval $(call top_build_rules,$(build))))
+
+test-top: $(foreach build,$(TOP_BUILDS),$(BUILD_DIR)/top-$(build)/jm_top_tb test-top-$(build)-summary)
 
 test-top-large:
 	$(MAKE) test-top TOP_BUILDS=large
 
-test-top-long: top-model-selftest $(foreach build,$(TOP_BUILDS),$(BUILD_DIR)/top-$(build)/jm_top_tb)
-	@status=0; \
-	$(foreach build,$(TOP_BUILDS),$(TOP_RUN) $(build) $(BUILD_DIR)/top-$(build) \
-	  dv/tests/top_$(build).list $(TOP_KNOWN) --long || status=1;) \
-	exit $$status
+test-top-long:
+	$(MAKE) test-top TOP_MODE=--long

@@ -4,23 +4,24 @@ CTRL_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/regs/regs.f -f rtl/cm
 	-f rtl/axi/axi.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv -f dv/sva/ctrl.f \
 	$(CTRL_TB_DIR)/jm_ctrl_tb_mem.sv $(CTRL_TB_DIR)/jm_ctrl_tb_engines.sv \
 	$(CTRL_TB_DIR)/jm_ctrl_tb.sv
+CTRL_DEPS := $(wildcard rtl/*.sv rtl/*/* dv/sva/* $(CTRL_TB_DIR)/*)
 
-.PHONY: test-ctrl
+.PHONY: test-ctrl test-ctrl-large test-ctrl-small
 UNIT_TESTS += test-ctrl
 
-test-ctrl:
-	@for build in $(BUILDS); do \
-	  dir=$(BUILD_DIR)/unit-ctrl-$$build; \
-	  mkdir -p $$dir; \
-	  value=0; [ $$build = small ] && value=1; \
-	  echo "build ctrl $$build"; \
-	  $(VERILATOR) --binary --timing $(VERILATOR_SIM_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
-	    -I$(CTRL_TB_DIR) --Mdir $$dir --top-module jm_ctrl_tb -GBUILD=$$value \
-	    $(CTRL_SOURCES) > $$dir.log 2>&1 || { tail -20 $$dir.log; exit 1; }; \
-	  for seed in $(CTRL_SEEDS); do \
-	    echo "run ctrl $$build seed $$seed"; \
-	    $$dir/Vjm_ctrl_tb +seed=$$seed > $$dir/run-$$seed.log 2>&1 || \
-	      { grep -m20 -E 'FAIL|Error' $$dir/run-$$seed.log; exit 1; }; \
-	    grep -E "^(PASS|FAIL)" $$dir/run-$$seed.log; \
-	  done; \
+test-ctrl: $(foreach build,$(BUILDS),test-ctrl-$(build))
+
+$(BUILD_DIR)/unit-ctrl-%/Vjm_ctrl_tb: $(CTRL_DEPS)
+	@mkdir -p $(@D)
+	@echo "build ctrl $*"
+	@$(VERILATOR) --binary --timing $(VERILATOR_SIM_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
+	  -I$(CTRL_TB_DIR) --Mdir $(@D) --top-module jm_ctrl_tb -GBUILD=$(build_value_$*) \
+	  $(CTRL_SOURCES) > $(@D).log 2>&1 || { tail -20 $(@D).log; exit 1; }
+
+test-ctrl-large test-ctrl-small: test-ctrl-%: $(BUILD_DIR)/unit-ctrl-%/Vjm_ctrl_tb
+	@for seed in $(CTRL_SEEDS); do \
+	  echo "run ctrl $* seed $$seed"; \
+	  $< +seed=$$seed > $(<D)/run-$$seed.log 2>&1 || \
+	    { grep -m20 -E 'FAIL|Error' $(<D)/run-$$seed.log; exit 1; }; \
+	  grep -E "^(PASS|FAIL)" $(<D)/run-$$seed.log; \
 	done

@@ -8,47 +8,57 @@ SPAD_UNIT_FILES := rtl/jm_pkg.sv -f rtl/spad/spad.f -f dv/models/spad_models.f -
 SPAD_RAM_SHAPES := 70x600 512x1024
 SPAD_RAM_FILES := rtl/spad/jm_ram_sp.sv -f dv/models/spad_models.f \
 	dv/unit/spad/tb_ram_sp.sv dv/unit/spad/tb_main.cpp
+SPAD_UNIT_DEPS := $(wildcard rtl/jm_pkg.sv rtl/spad/* dv/models/* dv/sva/* dv/unit/spad/*)
 
-.PHONY: test-spad
+.PHONY: test-spad $(foreach shape,$(SPAD_RAM_SHAPES),test-spad-ram-$(shape)) \
+	$(foreach build,$(BUILDS),test-spad-$(build))
 
-test-spad:
+test-spad: $(foreach shape,$(SPAD_RAM_SHAPES),test-spad-ram-$(shape)) \
+	$(foreach build,$(BUILDS),test-spad-$(build))
+
+$(foreach shape,$(SPAD_RAM_SHAPES),$(BUILD_DIR)/unit-spad-ram/$(shape)/obj/Vtb): \
+		$(BUILD_DIR)/unit-spad-ram/%/obj/Vtb: $(SPAD_UNIT_DEPS)
+	@mkdir -p $(@D)
+	@echo "jm_ram_sp $*: build"
+	@shape=$*; \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --cc --exe --build --prefix Vtb --top-module tb_ram_sp \
+	  -GWIDTH=$${shape%x*} -GDEPTH=$${shape#*x} -Mdir $(@D) -o Vtb \
+	  $(SPAD_RAM_FILES) > $(@D)/../build.log 2>&1 || { cat $(@D)/../build.log; exit 1; }
+
+$(foreach shape,$(SPAD_RAM_SHAPES),test-spad-ram-$(shape)): test-spad-ram-%: \
+		$(BUILD_DIR)/unit-spad-ram/%/obj/Vtb
+	@echo "jm_ram_sp $*: seed 1"
+	@log=$(BUILD_DIR)/unit-spad-ram/$*/seed1.log; \
+	if $< +verilator+seed+1 > $$log 2>&1; then \
+	  tail -n 3 $$log; \
+	else \
+	  tail -n 30 $$log; \
+	  echo "jm_ram_sp $*: seed 1 FAILED"; \
+	  exit 1; \
+	fi
+
+$(BUILD_DIR)/unit-spad-large/obj/Vtb $(BUILD_DIR)/unit-spad-small/obj/Vtb: \
+		$(BUILD_DIR)/unit-spad-%/obj/Vtb: $(SPAD_UNIT_DEPS)
+	@mkdir -p $(@D)
+	@echo "spad $*: build"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --cc --exe --build --prefix Vtb $(SPAD_UNIT_WAIVERS) \
+	  --top-module tb_spad -GBUILD=$(build_value_$*) -Mdir $(@D) -o Vtb \
+	  $(SPAD_UNIT_FILES) > $(@D)/../build.log 2>&1 || { cat $(@D)/../build.log; exit 1; }
+
+test-spad-large test-spad-small: test-spad-%: $(BUILD_DIR)/unit-spad-%/obj/Vtb
 	@failed=0; \
-	for shape in $(SPAD_RAM_SHAPES); do \
-	  dir=$(BUILD_DIR)/unit-spad-ram/$$shape; \
-	  mkdir -p $$dir; \
-	  echo "jm_ram_sp $$shape: build"; \
-	  $(VERILATOR) $(VERILATOR_SIM_FLAGS) --cc --exe --build --prefix Vtb --top-module tb_ram_sp \
-	    -GWIDTH=$${shape%x*} -GDEPTH=$${shape#*x} -Mdir $$dir/obj -o Vtb \
-	    $(SPAD_RAM_FILES) > $$dir/build.log 2>&1 || { cat $$dir/build.log; exit 1; }; \
-	  echo "jm_ram_sp $$shape: seed 1"; \
-	  if $$dir/obj/Vtb +verilator+seed+1 > $$dir/seed1.log 2>&1; then \
-	    tail -n 3 $$dir/seed1.log; \
+	for seed in $(SPAD_UNIT_SEEDS); do \
+	  echo "spad $*: seed $$seed"; \
+	  log=$(BUILD_DIR)/unit-spad-$*/seed$$seed.log; \
+	  if $< +verilator+seed+$$seed > $$log 2>&1; then \
+	    tail -n 16 $$log; \
 	  else \
-	    tail -n 30 $$dir/seed1.log; \
-	    echo "jm_ram_sp $$shape: seed 1 FAILED"; \
+	    tail -n 30 $$log; \
+	    echo "spad $*: seed $$seed FAILED"; \
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	for build in $(BUILDS); do \
-	  case $$build in large) value=$(build_value_large) ;; *) value=$(build_value_small) ;; esac; \
-	  dir=$(BUILD_DIR)/unit-spad-$$build; \
-	  mkdir -p $$dir; \
-	  echo "spad $$build: build"; \
-	  $(VERILATOR) $(VERILATOR_SIM_FLAGS) --cc --exe --build --prefix Vtb $(SPAD_UNIT_WAIVERS) \
-	    --top-module tb_spad -GBUILD=$$value -Mdir $$dir/obj -o Vtb \
-	    $(SPAD_UNIT_FILES) > $$dir/build.log 2>&1 || { cat $$dir/build.log; exit 1; }; \
-	  for seed in $(SPAD_UNIT_SEEDS); do \
-	    echo "spad $$build: seed $$seed"; \
-	    if $$dir/obj/Vtb +verilator+seed+$$seed > $$dir/seed$$seed.log 2>&1; then \
-	      tail -n 16 $$dir/seed$$seed.log; \
-	    else \
-	      tail -n 30 $$dir/seed$$seed.log; \
-	      echo "spad $$build: seed $$seed FAILED"; \
-	      failed=$$((failed + 1)); \
-	    fi; \
-	  done; \
-	done; \
-	echo "spad: $$failed failed runs"; \
+	echo "spad $*: $$failed failed runs"; \
 	test $$failed -eq 0
 
 # wait bounds of one arbiter, proved with SymbiYosys outside the unit tests
