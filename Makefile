@@ -163,7 +163,7 @@ elab_read_elab-large-top := $(ELAB_READ) --blackboxed-module $(LARGE_COLUMN) --t
 # tests
 test: tools .WAIT test-top $(UNIT_TESTS)
 
-MUTANT_UNITS ?= regs,cmd,axi,dma,seq,spad,feed,array,colred,acc,vpu
+MUTANT_UNITS ?= regs,cmd,axi,dma,seq,spad,feed,array,colred,acc,vpu,sfu
 MUTANT_JOBS ?= $(JOBS)
 
 # mutants of the units whose own tests pass, small build

@@ -111,12 +111,12 @@ where that choice would decide a result.
        or reductions
      - The source and row values are read before anything is written. The
        tests keep these ranges apart.
-
    * - The CORDIC stages of the special-function unit add 48 bits per
-       coordinate, not 32.
+       coordinate, not 32, and its GELU and k ln2 stages hold multipliers
+       of up to 37 x 18 and 10 x 53 bits.
      - Tanh keeps its relative accuracy down to 2^-12 only with 44
-       fraction bits. The wider adder adds about one logic level, and its
-       timing is not measured.
+       fraction bits. The wider adder adds about one logic level. None of
+       these stages is timed yet.
    * - A special-function lane has 91 stages and about 22,000 flop bits
        (counted from its stage registers), so the large build's 16 lanes
        hold about 350,000.
@@ -162,14 +162,17 @@ Verification
        reaches sums of about 2^29. Operands in memory are needed for the
        full K.
    * - Surviving mutants
-     - Three of the 30 mutants in ``dv/mutants/table.csv`` survive their
+     - Six of the 40 mutants in ``dv/mutants/table.csv`` survive their
        targets. They are listed with their reasons in
        ``dv/mutants/known_survivors.txt``, reported by ``make mutants``
        and kept out of its pass or fail. Each still needs a test that
        kills it or an equivalence proof. An eqy run on mutant 17 did not
        finish partitioning the scratchpad within ten minutes, and mutant
        30 is equivalent only together with the command processor's abort
-       handshake, which a module-level proof cannot see.
+       handshake, which a module-level proof cannot see. Mutants 31, 37
+       and 40 of the special-function unit widen a constant in a sum that
+       is assigned to a narrower signal, so they are equivalent to the
+       design by inspection, not by a proof.
    * - Round-robin order among the scratchpad's non-feeder ports
      - Only the wait bound is checked, not the order itself.
    * - Store done after the last write response, descriptors with a zero

@@ -26,7 +26,7 @@ module jm_sfu_chk
     end
   end
 
-  assign settled = cycles == SFU_LATENCY;
+  assign settled = cycles == $bits(cycles)'(SFU_LATENCY);
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sfu_vpu_valid_o));
 

@@ -43,8 +43,8 @@ module jm_sfu_reduce
   } prep_t;
 
   logic [STAGES-1:0] valid;
-  prep_t prep_d[1:STAGES-1];
-  prep_t prep[1:STAGES-1];
+  prep_t [STAGES-1:1] prep_d;
+  prep_t [STAGES-1:1] prep;
   sfu_tag_t tag_d;
   sfu_vec_t vec_d;
 

@@ -1,12 +1,12 @@
 # special-function unit against its C++ model, both lane counts, and its accuracy sweep
 
-UNIT_TESTS += test-sfu
+UNIT_TESTS += test-sfu sfu-accuracy
 
 SFU_UNIT_DIR := dv/unit/sfu
 SFU_UNIT_SOURCES := rtl/jm_pkg.sv -f rtl/sfu/sfu.f -f dv/sva/sfu.f $(SFU_UNIT_DIR)/tb_sfu.sv \
 	$(SFU_UNIT_DIR)/tb_sfu.cpp dv/model/jm_sfu_model.cpp
-SFU_UNIT_DEPS := $(wildcard rtl/sfu/* $(SFU_UNIT_DIR)/*) rtl/jm_pkg.sv dv/sva/jm_sfu_chk.sv \
-	dv/sva/jm_sfu_bind.sv dv/sva/sfu.f dv/model/jm_sfu_model.cpp dv/model/jm_sfu_model.h
+SFU_UNIT_DEPS := $(wildcard rtl/sfu/* $(SFU_UNIT_DIR)/* dv/sva/jm_sfu*) rtl/jm_pkg.sv dv/sva/sfu.f \
+	dv/model/jm_sfu_model.cpp dv/model/jm_sfu_model.h
 SFU_LANES_large := 16
 SFU_LANES_small := 4
 SFU_SEEDS := 1 2 3
