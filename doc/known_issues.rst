@@ -231,6 +231,6 @@ Targets
    * - 2 ULP and 1 ULP special functions
      - Met by the model, which is bit exact to the RTL, with no miss for
        any of the seven functions (``make sfu-accuracy``). The largest
-       errors are 0.513 ULP for tanh and 1.676 ULP for GELU in FP32, and
+       errors are 0.519 ULP for tanh and 1.673 ULP for GELU in FP32, and
        0.500 ULP in BF16. Results of the RTL inside the engine are not
        measured, because the post-processor does not use the unit yet.
