@@ -910,11 +910,11 @@ FP32 unless a step says so.
 
 Decode. For x with sign s, biased exponent b and significand m (24 bits,
 hidden bit set when b is not 0), the exponent is E = max(b, 1) - 127, so
-|x| = m 2^(E-23). A fixed-point magnitude of |x| with F fraction bits is
+abs(x) = m 2^(E-23). A fixed-point magnitude of abs(x) with F fraction bits is
 m shifted left by E - 23 + F, or right by its negative and truncated.
 
-* A44 is |x| with 44 fraction bits, or exactly 128 (2^51) when b >= 134.
-* G32 is |x| with 32 fraction bits, or 0 when b >= 131.
+* A44 is abs(x) with 44 fraction bits, or exactly 128 (2^51) when b >= 134.
+* G32 is abs(x) with 32 fraction bits, or 0 when b >= 131.
 * The normalized significand is m shifted left until bit 23 is set, and
   En is E minus that shift (for x = 0, En = E - 24).
 
@@ -941,7 +941,7 @@ Range reduction. u = k ln2 + r with
 * r = u - floor(k x 0xB17217F7D1CF8 / 2^8), where 0xB17217F7D1CF8 is ln2
   with 52 fraction bits.
 
-|k| is at most 185 and |r| below 0.36, inside the convergence range of the
+abs(k) is at most 185 and abs(r) below 0.36, inside the convergence range of the
 hyperbolic iteration.
 
 CORDIC datapath. x, y and z are 48-bit two's complement values with 44
@@ -1082,7 +1082,7 @@ non-negative integer and X as follows:
      - c + E - 51
      - s
 
-The large SFU_TANH is 1 - 2/(e^2|x| + 1) with the sign applied last. The
+The large SFU_TANH is 1 - 2/(e^(2 abs(x)) + 1) with the sign applied last. The
 conversion counts the leading zeros of M in 64 bits, keeps 24 bits below
 and including the leading one, and rounds on the next bit and a sticky
 bit of the rest. Results below 2^-126 are shifted into the subnormal range

@@ -202,8 +202,10 @@ int main(int argc, char** argv) {
             }
         }
 
+        context->timeInc(1);
         top->clk = 1;
         top->eval();
+        context->timeInc(1);
         top->clk = 0;
         top->eval();
         if (context->gotFinish()) {

@@ -42,5 +42,5 @@ $(BUILD_DIR)/unit-sfu-sweep/sfu_sweep: $(SFU_UNIT_DIR)/sfu_sweep.cpp dv/model/jm
 	g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o $@ $(SFU_UNIT_DIR)/sfu_sweep.cpp dv/model/jm_sfu_model.cpp
 
 .PHONY: sfu-accuracy
-sfu-accuracy: $(BUILD_DIR)/unit-sfu-sweep/sfu_sweep
+sfu-accuracy: $(BUILD_DIR)/unit-sfu-sweep/sfu_sweep $(PYTHON_DEPS)
 	$(PYTHON) dv/py/sfu_accuracy.py --model $(BUILD_DIR)/unit-sfu-sweep/sfu_sweep --points 1000000
