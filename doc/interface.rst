@@ -439,16 +439,18 @@ E2M1 pairs only with E2M1. out_fmt INT32 requires integer inputs and no
 channel scale, bias or function. a_scaled and b_scaled require an FP format.
 For every operand in the scratchpad, the base address and the row stride
 must be multiples of the scratchpad line (64 bytes large, 32 bytes small),
-and the row stride must hold a whole stored row (FIELD otherwise). The
+and the row stride must hold a whole stored row (FIELD otherwise). With
+chan_scale or bias, vec_addr must be a multiple of the scratchpad line
+(FIELD otherwise). The
 extent of every scratchpad operand, scale and vector must lie inside the
 scratchpad (RANGE otherwise). The staging region is used for operands in
 memory and must lie inside the scratchpad and not overlap a scratchpad
 operand.
 
 The design as built executes matmuls with A, B and C in the scratchpad,
-batch 1, no transposes and no channel scale, bias or function, with INT8 or
-UINT8 inputs and INT32 output, or with FP8 or E2M1 inputs, block scales on
-either operand and FP32 output. It fails every other matmul with cause
+batch 1 and no transposes, with INT8 or UINT8 inputs, or with FP8 or E2M1
+inputs and block scales on either operand, and with every output format,
+channel scale, bias and function. It fails every other matmul with cause
 FIELD (doc/known_issues.rst).
 
 Post-process
@@ -507,8 +509,21 @@ every other step are rounded FP32 operations, and 1/v is the special
 function unit's reciprocal of v, taken once per row. The destination is
 always written. row_max and row_sum reduce the FP32 values after every
 step and before conversion to out_fmt, in the order given under numerics,
-and write one FP32 result per row at ``red_addr + 4 row``. The design as
-built fails post-process commands with cause FIELD (doc/known_issues.rst).
+and write one FP32 result per row at ``red_addr + 4 row``.
+
+Post-process legality. row_value_addr must be a multiple of 4 when sub_exp
+or normalize is set, red_addr a multiple of 4 when row_max or row_sum is
+set, and vec_addr a multiple of the scratchpad line when chan_scale or bias
+is set. An address whose step is not selected is ignored. With more than
+one row, each stride must hold a whole row. out_fmt INT32 copies INT32 or
+UINT32 values unchanged and allows no flag and no function. Any other
+violation of these rules fails with FIELD. The source, destination, row
+values, reductions and vectors must lie inside the scratchpad (RANGE
+otherwise). A post-process may write its result over its own source when
+dst_addr and dst_stride equal src_addr and src_stride and the output
+element is not wider than the input element. Any other overlap of the
+destination or the reductions with the source, the row values or the
+vectors gives undefined results.
 
 Softmax accuracy. A softmax taken in three passes (row_max, then sub_exp
 with row_sum and the maximum as row value, then normalize with the sum as

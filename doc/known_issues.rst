@@ -21,10 +21,11 @@ Features not built
    * - Matmul with operands in memory, batching, transposes
      - Not built. The sequencer's DMA queue exists but is never used.
        Decode fails such matmuls with cause FIELD.
-   * - Output conversion, channel scale and bias, special-function unit
-     - Not built. Only raw INT32 output is accepted.
-   * - Post-process command
-     - Not built. Decode fails it with cause FIELD.
+   * - Matmul channel scale, bias and function
+     - The post-processor executes them, but the sequencer does not yet
+       fill the drain fields ``sfu_fn``, ``vec_addr``, ``n`` and ``n0`` of
+       ``jm_drain_t``. A matmul with a function, chan_scale or bias
+       therefore writes wrong results.
    * - make coverage, formal, synth, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI.
@@ -69,6 +70,27 @@ Limits of what is built
        with the group before takes two cycles in the picker.
      - Only the large build has groups of more than one byte. The rate
        cost applies to such rows only.
+   * - A post-process with chan_scale or bias reads its vector lines again
+       for every row, one scale and one bias line per source line.
+     - The vectors of a post-process row can be far longer than the C
+       words the drain buffers hold. Such a command runs at one half or
+       one third of the beat rate.
+   * - A post-process with normalize spends one extra beat per row.
+     - The row value passes through the special-function unit as a
+       reciprocal ahead of the row.
+   * - A post-process with row_max or row_sum on the large build idles one
+       cycle after every fourth beat of a row.
+     - A chunk arrives every beat there, and the partial of chunk j + 4
+       needs the 5-cycle sum of chunk j.
+   * - The queue of reduction lines has no credit. Its overflow is
+       asserted in ``jm_vpu_out_chk``.
+     - A reduction line holds 8 or 16 rows, each of at least one beat, and
+       reduction lines take the write port first.
+   * - The drain keeps one beat per cycle only while the post-processor
+       pipeline is shorter than its 128-entry beat queue (119 cycles with
+       SFU_LATENCY = 91).
+     - The lane pipeline cannot stall, so every beat in flight holds a
+       queue entry.
 
 Specification points decided by the model
 -----------------------------------------
@@ -197,13 +219,16 @@ Verification
        the large build has (64 K values for FP8, 128 for E2M1). On the
        small build, where CI runs ``gemm_fp_dr15``, a pass of K = 32 holds
        one block, so the test there checks results only.
-   * - Conversion and post-process top-level tests (``cvt_*`` and
-       ``pp_*``)
-     - They fail and are listed in ``dv/tests/known_failures.txt``,
-       because decode fails the post-process command and every matmul
-       output other than INT32 with FIELD. ``cvt_dr7_u8_sum`` also needs
-       transposed B, which neither the design nor the model executes. The
-       model results that these tests dump pass ``dv/py/cvt_check.py``.
+   * - ``cvt_gemm_s8_sums``, ``cvt_gemm_u8_sums``, ``cvt_gemm_fp8_outputs``
+       and ``pp_gemm_functions``
+     - They fail on the small build and are listed in
+       ``dv/tests/known_failures.txt``, because their matmuls with channel
+       vectors or a function need the drain fields that the sequencer does
+       not fill yet. Their matmuls without vectors or function match the
+       model.
+   * - ``cvt_dr7_u8_sum``
+     - It needs transposed B, which neither the design nor the model
+       executes.
 
 Targets
 -------

@@ -169,6 +169,11 @@ module jm_mxu_top
   jm_drain_t seq_vpu_drain;
   logic vpu_seq_done_valid;
   logic vpu_seq_idle;
+  logic cmd_vpu_pp_valid;
+  logic cmd_vpu_pp_ready;
+  jm_pp_desc_t cmd_vpu_pp;
+  logic vpu_cmd_done_valid;
+  jm_done_t vpu_cmd_done;
 
   // array path
   act_elem_t [ROWS-1:0] feed_array_act;
@@ -251,6 +256,11 @@ module jm_mxu_top
       .cmd_seq_mm        (cmd_seq_mm),
       .seq_cmd_done_valid(seq_cmd_done_valid),
       .seq_cmd_done      (seq_cmd_done),
+      .cmd_vpu_pp_valid  (cmd_vpu_pp_valid),
+      .cmd_vpu_pp_ready  (cmd_vpu_pp_ready),
+      .cmd_vpu_pp        (cmd_vpu_pp),
+      .vpu_cmd_done_valid(vpu_cmd_done_valid),
+      .vpu_cmd_done      (vpu_cmd_done),
       .cmd_eng_abort     (cmd_eng_abort),
       .dma_cmd_idle      (dma_cmd_idle),
       .seq_cmd_idle      (seq_cmd_idle)
@@ -498,6 +508,11 @@ module jm_mxu_top
       .seq_vpu_drain      (seq_vpu_drain),
       .vpu_seq_done_valid (vpu_seq_done_valid),
       .vpu_seq_idle       (vpu_seq_idle),
+      .cmd_vpu_pp_valid   (cmd_vpu_pp_valid),
+      .cmd_vpu_pp_ready   (cmd_vpu_pp_ready),
+      .cmd_vpu_pp         (cmd_vpu_pp),
+      .vpu_cmd_done_valid (vpu_cmd_done_valid),
+      .vpu_cmd_done       (vpu_cmd_done),
       .acc_vpu_row_valid  (acc_vpu_row_valid),
       .acc_vpu_row_ready  (acc_vpu_row_ready),
       .acc_vpu_row        (acc_vpu_row),

@@ -445,15 +445,44 @@ package jm_pkg;
     logic last;
   } jm_pass_t;
 
-  // drain of one accumulator tile, sequencer to accumulator and post-processor
+  // drain of one accumulator tile, sequencer to accumulator and post-processor,
+  // n0 is the first column of the tile and n the matmul's N
   typedef struct packed {
     logic half;
     logic [9:0] rows;
     logic [16:0] n_valid;
     jm_mm_out_t out;
+    jm_sfu_fn_e sfu_fn;
     logic [SPAD_ADDR_W-1:0] c_addr;
     logic [23:0] c_stride;
+    logic [SPAD_ADDR_W-1:0] vec_addr;
+    logic [16:0] n;
+    logic [16:0] n0;
   } jm_drain_t;
+
+  // decoded post-process for the post-processor
+  typedef struct packed {
+    jm_job_t job;
+    logic row_max;
+    logic row_sum;
+    logic sub_exp;
+    logic normalize;
+    logic chan_scale;
+    logic bias;
+    jm_pp_in_fmt_e in_fmt;
+    jm_out_fmt_e out_fmt;
+    jm_sfu_fn_e sfu_fn;
+    logic ovf_nan;
+    logic [16:0] rows;
+    logic [16:0] cols;
+    logic [SPAD_ADDR_W-1:0] src_addr;
+    logic [SPAD_ADDR_W-1:0] dst_addr;
+    logic [SPAD_ADDR_W-1:0] src_stride;
+    logic [SPAD_ADDR_W-1:0] dst_stride;
+    logic [SPAD_ADDR_W-1:0] row_value_addr;
+    logic [SPAD_ADDR_W-1:0] red_addr;
+    logic [SPAD_ADDR_W-1:0] vec_addr;
+  } jm_pp_desc_t;
 
   // partial-sum lane with special-value flags
   typedef struct packed {

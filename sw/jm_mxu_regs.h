@@ -148,6 +148,11 @@
 #define JM_PP_CHAN_SCALE     (1u << 4)
 #define JM_PP_BIAS           (1u << 5)
 
+/* post-process formats (byte 4) and function (byte 5) */
+#define JM_PP_FORMATS(in, out) (((in) & 0xFu) | (((out) & 0xFu) << 4))
+#define JM_PP_FUNCTION(f)    ((f) & 0xFu)
+#define JM_PP_OVF_NAN        (1u << 4)
+
 /* semaphore flags (byte 1) */
 #define JM_SEM_MEM_WRITE     (1u << 0)
 

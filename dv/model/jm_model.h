@@ -151,7 +151,7 @@ class Model {
   std::string fp_log_path;
   // output conversion, channel vectors, special functions and post-process as specified for the
   // finished design; when false they fail with FIELD as the design is built now
-  bool conversion_built = false;
+  bool conversion_built = true;
 
  private:
   bool error_hit(uint64_t addr, uint64_t bytes, uint8_t id, uint8_t* resp) const;

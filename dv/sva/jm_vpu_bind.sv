@@ -9,6 +9,10 @@ bind jm_vpu jm_vpu_chk #(
     .seq_vpu_drain      (seq_vpu_drain),
     .vpu_seq_done_valid (vpu_seq_done_valid),
     .vpu_seq_idle       (vpu_seq_idle),
+    .cmd_vpu_pp_valid   (cmd_vpu_pp_valid),
+    .cmd_vpu_pp_ready   (cmd_vpu_pp_ready),
+    .cmd_vpu_pp         (cmd_vpu_pp),
+    .vpu_cmd_done_valid (vpu_cmd_done_valid),
     .acc_vpu_row_valid  (acc_vpu_row_valid),
     .acc_vpu_row_ready  (acc_vpu_row_ready),
     .acc_vpu_row        (acc_vpu_row),
@@ -16,7 +20,23 @@ bind jm_vpu jm_vpu_chk #(
     .vpu_spad_wr_valid  (vpu_spad_wr_valid),
     .spad_vpu_wr_ready  (spad_vpu_wr_ready),
     .vpu_spad_wr        (vpu_spad_wr),
-    .active_q           (active_q),
-    .rows_done_q        (rows_done_q),
-    .head_rows          (drain_head.rows)
+    .job_active_q       (job_active_q),
+    .job_pp_q           (job_pp_q),
+    .row_q              (row_q),
+    .job_rows           (job_rows),
+    .pp_busy_q          (pp_busy_q),
+    .src_beat_valid     (src_beat_valid),
+    .src_beat_ready     (src_beat_ready),
+    .src_row_last       (src_row_last),
+    .row_last_beat      (row_last_beat)
+);
+
+bind jm_vpu_out jm_vpu_out_chk u_vpu_out_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .abort        (abort),
+    .beat_push    (beat_push),
+    .beat_in_ready(beat_in_ready),
+    .red_flush    (red_flush),
+    .red_in_ready (red_in_ready)
 );

@@ -11,6 +11,10 @@ module jm_vpu_chk
     input jm_drain_t seq_vpu_drain,
     input logic vpu_seq_done_valid,
     input logic vpu_seq_idle,
+    input logic cmd_vpu_pp_valid,
+    input logic cmd_vpu_pp_ready,
+    input jm_pp_desc_t cmd_vpu_pp,
+    input logic vpu_cmd_done_valid,
     input logic acc_vpu_row_valid,
     input logic acc_vpu_row_ready,
     input jm_cfg#(BUILD)::drain_row_t acc_vpu_row,
@@ -18,9 +22,15 @@ module jm_vpu_chk
     input logic vpu_spad_wr_valid,
     input logic spad_vpu_wr_ready,
     input jm_cfg#(BUILD)::spad_req_t vpu_spad_wr,
-    input logic active_q,
-    input logic [9:0] rows_done_q,
-    input logic [9:0] head_rows
+    input logic job_active_q,
+    input logic job_pp_q,
+    input logic [16:0] row_q,
+    input logic [16:0] job_rows,
+    input logic pp_busy_q,
+    input logic src_beat_valid,
+    input logic src_beat_ready,
+    input logic src_row_last,
+    input logic row_last_beat
 );
 
   // handshakes hold until taken
@@ -31,6 +41,11 @@ module jm_vpu_chk
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+      cmd_vpu_pp_valid && !cmd_vpu_pp_ready |=> cmd_vpu_pp_valid && $stable(
+      cmd_vpu_pp
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       vpu_spad_wr_valid && !spad_vpu_wr_ready |=> vpu_spad_wr_valid && $stable(
       vpu_spad_wr
   ));
@@ -41,14 +56,23 @@ module jm_vpu_chk
 
   // rows arrive in the order of the drain
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
-      acc_vpu_row_valid && acc_vpu_row_ready |-> active_q
-          && 10'(acc_vpu_row.row) == rows_done_q
-          && acc_vpu_row.last == (rows_done_q == head_rows - 10'd1))
-  else $error("drain row %0d arrived as row %0d", acc_vpu_row.row, rows_done_q);
+      acc_vpu_row_valid && acc_vpu_row_ready |-> job_active_q && !job_pp_q
+          && 17'(acc_vpu_row.row) == row_q && acc_vpu_row.last == (row_q + 17'd1 == job_rows))
+  else $error("drain row %0d arrived as row %0d", acc_vpu_row.row, row_q);
+
+  // the source reader and the row counters agree on row ends
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+      src_beat_valid && src_beat_ready |-> row_last_beat == src_row_last);
+
+  // one post-process at a time, one completion each
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+      vpu_cmd_done_valid |-> pp_busy_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+      cmd_vpu_pp_valid && cmd_vpu_pp_ready |-> !pp_busy_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      vpu_seq_idle |-> !vpu_spad_wr_valid && !vpu_seq_done_valid);
-
-  assert property (@(posedge clk) disable iff (!rst_n) !vpu_spad_rd_valid);
+      vpu_seq_idle |-> !vpu_spad_wr_valid && !vpu_spad_rd_valid && !vpu_seq_done_valid
+          && !vpu_cmd_done_valid);
 
 endmodule

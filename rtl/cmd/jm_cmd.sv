@@ -40,6 +40,11 @@ module jm_cmd
     output jm_mm_desc_t  cmd_seq_mm,
     input  logic         seq_cmd_done_valid,
     input  jm_done_t     seq_cmd_done,
+    output logic         cmd_vpu_pp_valid,
+    input  logic         cmd_vpu_pp_ready,
+    output jm_pp_desc_t  cmd_vpu_pp,
+    input  logic         vpu_cmd_done_valid,
+    input  jm_done_t     vpu_cmd_done,
     output logic         cmd_eng_abort,
     input  logic         dma_cmd_idle,
     input  logic         seq_cmd_idle
@@ -220,9 +225,12 @@ module jm_cmd
   jm_dma_desc_t dma_desc_q;
   logic mm_valid_q;
   jm_mm_desc_t mm_desc_q;
+  logic pp_valid_q;
+  jm_pp_desc_t pp_desc_q;
 
-  assign done_valid = dma_cmd_done_valid || seq_cmd_done_valid;
-  assign done = dma_cmd_done_valid ? dma_cmd_done : seq_cmd_done;
+  assign done_valid = dma_cmd_done_valid || seq_cmd_done_valid || vpu_cmd_done_valid;
+  assign done = dma_cmd_done_valid ? dma_cmd_done :
+      (seq_cmd_done_valid ? seq_cmd_done : vpu_cmd_done);
   assign take_done = done_valid && engine_busy_q && (state_q == ST_RUN);
 
   // dispatch
@@ -233,6 +241,7 @@ module jm_cmd
   logic can_dispatch;
   logic start_dma;
   logic start_mm;
+  logic start_pp;
   logic sem_add;
   logic int_command;
   logic sig_start;
@@ -248,6 +257,7 @@ module jm_cmd
     dec_ready = 1'b0;
     start_dma = 1'b0;
     start_mm = 1'b0;
+    start_pp = 1'b0;
     sem_add = 1'b0;
     int_command = 1'b0;
     sig_start = 1'b0;
@@ -275,6 +285,14 @@ module jm_cmd
           if (!engine_busy_q) begin
             dec_ready = 1'b1;
             start_mm = 1'b1;
+            rq_push = 1'b1;
+            rq_push_entry.pending = 1'b1;
+          end
+        end
+        KIND_PP: begin
+          if (!engine_busy_q) begin
+            dec_ready = 1'b1;
+            start_pp = 1'b1;
             rq_push = 1'b1;
             rq_push_entry.pending = 1'b1;
           end
@@ -415,6 +433,7 @@ module jm_cmd
       engine_index_q <= '0;
       dma_valid_q    <= 1'b0;
       mm_valid_q     <= 1'b0;
+      pp_valid_q     <= 1'b0;
     end else begin
       if (cmd_dma_desc_ready) begin
         dma_valid_q <= 1'b0;
@@ -422,18 +441,23 @@ module jm_cmd
       if (cmd_seq_mm_ready) begin
         mm_valid_q <= 1'b0;
       end
+      if (cmd_vpu_pp_ready) begin
+        pp_valid_q <= 1'b0;
+      end
       if (take_done) begin
         engine_busy_q <= 1'b0;
       end
-      if (start_dma || start_mm) begin
+      if (start_dma || start_mm || start_pp) begin
         engine_busy_q  <= 1'b1;
         engine_index_q <= rq_wr_q;
         dma_valid_q    <= start_dma;
         mm_valid_q     <= start_mm;
+        pp_valid_q     <= start_pp;
       end
       if (state_q != ST_RUN || abort_req_q) begin
         dma_valid_q <= 1'b0;
         mm_valid_q  <= 1'b0;
+        pp_valid_q  <= 1'b0;
       end
       if (state_q == ST_FINISH) begin
         engine_busy_q <= 1'b0;
@@ -448,12 +472,17 @@ module jm_cmd
     if (start_mm) begin
       mm_desc_q <= dec.mm;
     end
+    if (start_pp) begin
+      pp_desc_q <= dec.pp;
+    end
   end
 
   assign cmd_dma_desc_valid = dma_valid_q;
   assign cmd_dma_desc = dma_desc_q;
   assign cmd_seq_mm_valid = mm_valid_q;
   assign cmd_seq_mm = mm_desc_q;
+  assign cmd_vpu_pp_valid = pp_valid_q;
+  assign cmd_vpu_pp = pp_desc_q;
 
   // semaphores, a register write and a signal add in one cycle both count
   always_ff @(posedge clk or negedge rst_n) begin

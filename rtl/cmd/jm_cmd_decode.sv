@@ -103,6 +103,7 @@ module jm_cmd_decode
   // layout views of one command, each read only for its own fields
   jm_cmd_dma_t dma;
   jm_cmd_mm_t mm;
+  jm_cmd_pp_t pp;
   jm_cmd_sem_t sem;
   jm_cmd_misc_t misc;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -128,8 +129,8 @@ module jm_cmd_decode
   logic a_aligned;
   logic b_aligned;
   logic c_aligned;
+  logic mm_vec_aligned;
   logic mm_operands_supported;
-  logic mm_formats_supported;
   logic mm_supported;
   logic dma_legal_fields;
   logic sem_legal_fields;
@@ -138,6 +139,7 @@ module jm_cmd_decode
 
   assign dma = jm_cmd_dma_t'(in_cmd.data);
   assign mm = jm_cmd_mm_t'(in_cmd.data);
+  assign pp = jm_cmd_pp_t'(in_cmd.data);
   assign sem = jm_cmd_sem_t'(in_cmd.data);
   assign misc = jm_cmd_misc_t'(in_cmd.data);
   assign opcode = jm_opcode_e'(in_cmd.data[7:0]);
@@ -178,16 +180,49 @@ module jm_cmd_decode
   assign a_aligned = mm.a_mem || ((mm.a_addr[LINE_OFS_W-1:0] | mm.a_stride[LINE_OFS_W-1:0]) == '0);
   assign b_aligned = mm.b_mem || ((mm.b_addr[LINE_OFS_W-1:0] | mm.b_stride[LINE_OFS_W-1:0]) == '0);
   assign c_aligned = mm.c_mem || ((mm.c_addr[LINE_OFS_W-1:0] | mm.c_stride[LINE_OFS_W-1:0]) == '0);
+  assign mm_vec_aligned = !(mm.out.chan_scale || mm.out.bias) ||
+      (mm.vec_addr[LINE_OFS_W-1:0] == '0);
   assign mm_legal_fields = mm_reserved_ok && mm_codes_ok && mm_pairing_ok && mm_raw_out_ok &&
-      mm_scales_ok && a_aligned && b_aligned && c_aligned;
+      mm_scales_ok && a_aligned && b_aligned && c_aligned && mm_vec_aligned;
 
   // modes the sequencer executes, every other legal matmul fails with FIELD
   assign mm_operands_supported = !mm.a_mem && !mm.b_mem && !mm.c_mem && !mm.a_trans &&
       !mm.b_trans && (mm.batch_minus1 == '0);
-  assign mm_formats_supported = (a_int ? (mm.out.out_fmt == OUT_INT32) :
-      (mm.out.out_fmt == OUT_FP32)) && !mm.out.chan_scale && !mm.out.bias &&
-      (mm.sfu_fn == SFU_NONE);
-  assign mm_supported = mm_operands_supported && mm_formats_supported;
+  assign mm_supported = mm_operands_supported;
+
+  // post-process fields, raw INT32 output is a plain copy of integer values
+  logic [16:0] pp_cols;
+  logic [18:0] pp_src_row_bytes;
+  logic [18:0] pp_dst_row_bytes;
+  logic pp_row_value;
+  logic pp_reduce;
+  logic pp_vectors;
+  logic pp_aligned;
+  logic pp_legal_fields;
+
+  assign pp_cols = 17'(pp.cols_minus1) + 17'd1;
+  assign pp_src_row_bytes = (pp.in_fmt == PP_IN_BF16) ? 19'(pp_cols) << 1 : 19'(pp_cols) << 2;
+  always_comb begin
+    case (pp.out_fmt)
+      OUT_INT32, OUT_FP32: pp_dst_row_bytes = 19'(pp_cols) << 2;
+      OUT_BF16: pp_dst_row_bytes = 19'(pp_cols) << 1;
+      default: pp_dst_row_bytes = 19'(pp_cols);
+    endcase
+  end
+  assign pp_row_value = pp.sub_exp || pp.normalize;
+  assign pp_reduce = pp.row_max || pp.row_sum;
+  assign pp_vectors = pp.chan_scale || pp.bias;
+  assign pp_aligned = ((pp.src_addr[LINE_OFS_W-1:0] | pp.dst_addr[LINE_OFS_W-1:0] |
+      pp.src_stride[LINE_OFS_W-1:0] | pp.dst_stride[LINE_OFS_W-1:0]) == '0) &&
+      (!pp_row_value || (pp.row_value_addr[1:0] == '0)) &&
+      (!pp_reduce || (pp.red_addr[1:0] == '0)) &&
+      (!pp_vectors || (pp.vec_addr[LINE_OFS_W-1:0] == '0));
+  assign pp_legal_fields = (pp.reserved == '0) && (pp.reserved_flags == '0) &&
+      (pp.reserved5 == '0) && (pp.reserved6 == '0) && (pp.in_fmt <= PP_IN_BF16) &&
+      (pp.out_fmt <= OUT_INT8) && (pp.sfu_fn <= SFU_RSQRT) &&
+      !(pp.sub_exp && (pp.sfu_fn != SFU_NONE)) && !(pp.row_max && pp.row_sum) &&
+      ((pp.out_fmt != OUT_INT32) || ((pp.in_fmt == PP_IN_INT32 || pp.in_fmt == PP_IN_UINT32) &&
+      !pp_row_value && !pp_reduce && !pp_vectors && (pp.sfu_fn == SFU_NONE))) && pp_aligned;
 
   assign sem_legal_fields = (sem.reserved == '0) && (sem.reserved12 == '0) &&
       (sem.reserved5 == '0) && (sem.reserved4 == '0) && (sem.reserved_flags == '0) &&
@@ -296,8 +331,59 @@ module jm_cmd_decode
         };
       end
       OP_POSTPROC: begin
-        s1_next.kind = KIND_FAIL;
-        s1_next.field_bad = 1'b1;
+        s1_next.kind = KIND_PP;
+        s1_next.field_bad = !pp_legal_fields;
+        s1_next.check_stride = (pp.rows_minus1 != '0);
+        s1_next.unit[0] = '{
+            used: 1'b1,
+            in_memory: 1'b0,
+            base: EXT_BASE_W'(pp.src_addr),
+            len: EXT_LEN_W'(pp_src_row_bytes),
+            x1: EXT_X_W'(pp.rows_minus1),
+            y1: EXT_Y_W'(pp.src_stride),
+            x2: '0,
+            y2: '0
+        };
+        s1_next.unit[1] = '{
+            used: 1'b1,
+            in_memory: 1'b0,
+            base: EXT_BASE_W'(pp.dst_addr),
+            len: EXT_LEN_W'(pp_dst_row_bytes),
+            x1: EXT_X_W'(pp.rows_minus1),
+            y1: EXT_Y_W'(pp.dst_stride),
+            x2: '0,
+            y2: '0
+        };
+        s1_next.unit[2] = '{
+            used: pp_row_value,
+            in_memory: 1'b0,
+            base: EXT_BASE_W'(pp.row_value_addr),
+            len: EXT_LEN_W'(4),
+            x1: EXT_X_W'(pp.rows_minus1),
+            y1: EXT_Y_W'(4),
+            x2: '0,
+            y2: '0
+        };
+        s1_next.unit[3] = '{
+            used: pp_reduce,
+            in_memory: 1'b0,
+            base: EXT_BASE_W'(pp.red_addr),
+            len: EXT_LEN_W'(4),
+            x1: EXT_X_W'(pp.rows_minus1),
+            y1: EXT_Y_W'(4),
+            x2: '0,
+            y2: '0
+        };
+        s1_next.unit[5] = '{
+            used: pp_vectors,
+            in_memory: 1'b0,
+            base: EXT_BASE_W'(pp.vec_addr),
+            len: '0,
+            x1: pp.chan_scale ? EXT_X_W'(pp.cols_minus1 >> (LINE_OFS_W - 2)) + 1'b1 : '0,
+            y1: EXT_Y_W'(LINE_BYTES),
+            x2: pp.bias ? EXT_X_W'(pp_cols) : '0,
+            y2: EXT_Y_W'(4)
+        };
       end
       OP_SEM_WAIT: begin
         s1_next.kind = KIND_WAIT;
@@ -398,12 +484,14 @@ module jm_cmd_decode
   /* verilator lint_off UNUSEDSIGNAL */
   jm_cmd_dma_t s4_dma;
   jm_cmd_mm_t s4_mm;
+  jm_cmd_pp_t s4_pp;
   jm_cmd_sem_t s4_sem;
   jm_cmd_misc_t s4_misc;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s4_dma  = jm_cmd_dma_t'(s4_carry_q.raw.data);
   assign s4_mm   = jm_cmd_mm_t'(s4_carry_q.raw.data);
+  assign s4_pp   = jm_cmd_pp_t'(s4_carry_q.raw.data);
   assign s4_sem  = jm_cmd_sem_t'(s4_carry_q.raw.data);
   assign s4_misc = jm_cmd_misc_t'(s4_carry_q.raw.data);
 
@@ -483,6 +571,27 @@ module jm_cmd_decode
     decoded.mm.vec_addr = s4_mm.vec_addr[SPAD_ADDR_W-1:0];
     decoded.mm.staging_base = {s4_mm.staging_base64, 6'd0};
     decoded.mm.staging_bytes = {1'b0, s4_mm.staging_kib, 10'd0};
+
+    decoded.pp.job.slot = s4_carry_q.raw.slot;
+    decoded.pp.row_max = s4_pp.row_max;
+    decoded.pp.row_sum = s4_pp.row_sum;
+    decoded.pp.sub_exp = s4_pp.sub_exp;
+    decoded.pp.normalize = s4_pp.normalize;
+    decoded.pp.chan_scale = s4_pp.chan_scale;
+    decoded.pp.bias = s4_pp.bias;
+    decoded.pp.in_fmt = s4_pp.in_fmt;
+    decoded.pp.out_fmt = s4_pp.out_fmt;
+    decoded.pp.sfu_fn = s4_pp.sfu_fn;
+    decoded.pp.ovf_nan = s4_pp.ovf_nan;
+    decoded.pp.rows = 17'(s4_pp.rows_minus1) + 17'd1;
+    decoded.pp.cols = 17'(s4_pp.cols_minus1) + 17'd1;
+    decoded.pp.src_addr = s4_pp.src_addr[SPAD_ADDR_W-1:0];
+    decoded.pp.dst_addr = s4_pp.dst_addr[SPAD_ADDR_W-1:0];
+    decoded.pp.src_stride = s4_pp.src_stride[SPAD_ADDR_W-1:0];
+    decoded.pp.dst_stride = s4_pp.dst_stride[SPAD_ADDR_W-1:0];
+    decoded.pp.row_value_addr = s4_pp.row_value_addr[SPAD_ADDR_W-1:0];
+    decoded.pp.red_addr = s4_pp.red_addr[SPAD_ADDR_W-1:0];
+    decoded.pp.vec_addr = s4_pp.vec_addr[SPAD_ADDR_W-1:0];
 
     decoded.sem = s4_sem.sem;
     decoded.value = s4_sem.value;

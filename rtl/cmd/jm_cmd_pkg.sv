@@ -19,7 +19,8 @@ package jm_cmd_pkg;
     KIND_SIGNAL = 3'd3,
     KIND_FENCE = 3'd4,
     KIND_INTERRUPT = 3'd5,
-    KIND_FAIL = 3'd6
+    KIND_FAIL = 3'd6,
+    KIND_PP = 3'd7
   } jm_cmd_kind_e;
 
   // command as fetched, with the fetch response folded in
@@ -38,6 +39,7 @@ package jm_cmd_pkg;
     logic [AXI_ADDR_W-1:0] err_addr;
     jm_dma_desc_t dma;
     jm_mm_desc_t mm;
+    jm_pp_desc_t pp;
     logic [SEM_IDX_W-1:0] sem;
     logic [31:0] value;
     logic mem_write;

@@ -3,10 +3,10 @@
 UNIT_TESTS += test-acc
 
 ACC_UNIT_DIR := dv/unit/acc
-ACC_UNIT_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/acc/acc.f -f rtl/vpu/vpu.f \
+ACC_UNIT_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/acc/acc.f -f rtl/sfu/sfu.f -f rtl/vpu/vpu.f \
 	-f dv/models/acc_models.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv -f dv/sva/acc.f \
 	$(ACC_UNIT_DIR)/tb_acc.sv $(ACC_UNIT_DIR)/jm_acc_ref.cpp
-ACC_UNIT_DEPS := $(wildcard rtl/acc/* rtl/vpu/* dv/sva/jm_acc* dv/sva/jm_vpu* dv/sva/acc.f \
+ACC_UNIT_DEPS := $(wildcard rtl/acc/* rtl/sfu/* rtl/vpu/* dv/sva/jm_acc* dv/sva/jm_vpu* dv/sva/acc.f \
 	dv/models/fakeregfile_128x64.sv dv/models/acc_models.f $(ACC_UNIT_DIR)/*) \
 	rtl/jm_pkg.sv rtl/common/jm_fifo.sv rtl/common/jm_ram_1r1w.sv rtl/common/jm_fp32_add.sv
 ACC_SEEDS_large := 1 2

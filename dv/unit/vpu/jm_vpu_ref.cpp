@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstring>
+#include <vector>
 
 namespace {
 
@@ -111,4 +112,44 @@ extern "C" unsigned jm_ref_convert(unsigned in_fmt, unsigned out_fmt, unsigned o
       return uint32_t(int32_t(rounded)) & 0xFFu;
     }
   }
+}
+
+namespace {
+
+std::vector<uint32_t> row_values;
+
+uint32_t combine(uint32_t a, uint32_t b, bool max) {
+  float x = float_of(a);
+  float y = float_of(b);
+  if (std::isnan(x) || std::isnan(y)) return 0x7FC00000u;
+  if (!max) {
+    float sum = x + y;
+    return std::isnan(sum) ? 0x7FC00000u : bits_of(sum);
+  }
+  if (x == y && x == 0.0f) return std::signbit(x) ? b : a;
+  return x >= y ? a : b;
+}
+
+}  // namespace
+
+extern "C" void jm_ref_row_push(unsigned value) { row_values.push_back(value); }
+
+// chunks of 16 with fills, a balanced tree per chunk, four partials, (p0 op p1) op (p2 op p3)
+extern "C" unsigned jm_ref_row_reduce(unsigned is_max) {
+  bool max = is_max != 0;
+  uint32_t fill = max ? 0xFF800000u : 0x80000000u;
+  size_t chunks = (row_values.size() + 15) / 16;
+  uint32_t partial[4] = {fill, fill, fill, fill};
+  for (size_t j = 0; j < chunks; j++) {
+    uint32_t level[16];
+    for (size_t i = 0; i < 16; i++) {
+      size_t col = 16 * j + i;
+      level[i] = col < row_values.size() ? row_values[col] : fill;
+    }
+    for (size_t width = 16; width > 1; width /= 2)
+      for (size_t i = 0; i < width / 2; i++) level[i] = combine(level[2 * i], level[2 * i + 1], max);
+    partial[j % 4] = j < 4 ? level[0] : combine(partial[j % 4], level[0], max);
+  }
+  row_values.clear();
+  return combine(combine(partial[0], partial[1], max), combine(partial[2], partial[3], max), max);
 }

@@ -1,4 +1,4 @@
-# post-processor: FP32 multiplier and conversion lane
+# post-processor: FP32 multiplier, conversion lane and row reduction
 
 UNIT_TESTS += test-vpu
 
@@ -20,11 +20,30 @@ $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt: rtl/jm_pkg.sv rtl/vpu/jm_vpu_tofp.sv rtl/vpu/
 	  -Mdir $(@D) -o Vtb_cvt $^ > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
+VPU_REDUCE_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fp32_add.sv rtl/vpu/jm_vpu_pipe.sv \
+	rtl/vpu/jm_vpu_delay.sv rtl/vpu/jm_vpu_combine.sv rtl/vpu/jm_vpu_pair.sv rtl/vpu/jm_vpu_reduce.sv \
+	$(VPU_UNIT_DIR)/tb_reduce.sv $(VPU_UNIT_DIR)/jm_vpu_ref.cpp
+vpu_lanes_large := 16
+vpu_lanes_small := 4
+
+$(BUILD_DIR)/unit-vpu-reduce-large/Vtb_reduce $(BUILD_DIR)/unit-vpu-reduce-small/Vtb_reduce: \
+		$(BUILD_DIR)/unit-vpu-reduce-%/Vtb_reduce: $(VPU_REDUCE_SOURCES)
+	@mkdir -p $(@D)
+	@echo "test-vpu reduction $*: build"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --top-module tb_reduce \
+	  -GLANES=$(vpu_lanes_$*) -Mdir $(@D) -o Vtb_reduce $(VPU_REDUCE_SOURCES) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
 .PHONY: test-vpu
-test-vpu: $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt
+test-vpu: $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt \
+		$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce)
 	@status=0; \
 	$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul > $(BUILD_DIR)/unit-vpu-mul/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-mul/run.log | head -n 30; \
 	$(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt > $(BUILD_DIR)/unit-vpu-cvt/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-cvt/run.log | head -n 30; \
+	$(foreach build,$(BUILDS), \
+	  $(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce > $(BUILD_DIR)/unit-vpu-reduce-$(build)/run.log 2>&1 \
+	    || status=1; \
+	  grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-reduce-$(build)/run.log | head -n 30;) \
 	exit $$status

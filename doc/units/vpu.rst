@@ -1,0 +1,165 @@
+Post-processor
+==============
+
+``jm_vpu`` converts accumulator rows during a matmul drain and scratchpad rows
+for post-process commands, and writes the results to the scratchpad. Both
+kinds of work run through the same pipeline of L lanes (16 large, 4 small),
+one beat of L columns per cycle. A beat enters at the issue stage, passes the
+lane arithmetic and the special-function unit, and leaves as L output codes
+that are packed into scratchpad lines.
+
+Lane pipeline
+-------------
+
+Every lane applies the steps below in order. A step that is not selected is
+still executed with a neutral operand (a product with 1.0 or a sum with -0),
+which leaves every value unchanged, so every beat has the same latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Module
+     - Latency (cycles)
+     - Operation
+   * - issue
+     - ``jm_vpu``
+     - 1
+     - beat register, operands selected
+   * - to FP32
+     - ``jm_vpu_tofp``
+     - 3
+     - INT32 and UINT32 rounded to nearest even, BF16 widened, FP32 unchanged
+   * - channel scale
+     - ``jm_fp32_mul``
+     - 5
+     - product with the column's scale
+   * - bias
+     - ``jm_fp32_add``
+     - 5
+     - sum with the column's bias
+   * - row value
+     - ``jm_fp32_add``
+     - 5
+     - x - v for sub_exp
+   * - special function
+     - ``jm_sfu``
+     - SFU_LATENCY
+     - exp for sub_exp, otherwise the selected function
+   * - normalize
+     - ``jm_fp32_mul``
+     - 5
+     - product with 1/v
+   * - conversion
+     - ``jm_vpu_cvt``
+     - 4
+     - rounding to out_fmt, overflow mode, NaN codes
+
+A raw INT32 output bypasses both multipliers and uses the integer mode of both
+adders, so the sum reaches the scratchpad unchanged. The row reductions take
+the FP32 value after normalize.
+
+Flow control
+------------
+
+The lane pipeline cannot stall. Converted beats wait in a 128-entry queue
+held in ``jm_ram_1r1w`` (``jm_vpu_ram_fifo``) for the line packer and the
+write port, both in ``jm_vpu_out``. A beat is issued only while the beats in flight plus the queue
+fill stay below the queue depth, so the queue never overflows and the drain
+keeps one beat per cycle as long as the pipeline latency is below 127 cycles.
+
+Requests to the scratchpad leave through a holding register on each port.
+A request once shown is kept until the scratchpad accepts it, also during an
+abort, because the scratchpad requires it. Read data of a read accepted
+during an abort is dropped.
+
+Matmul drain
+------------
+
+A drain row of C values is taken as ceil(n_valid/L) beats. Beat b of row r
+lands at ``c_addr + r c_stride + b L s``, with s the output element size.
+The line packer merges beats into a line and writes the line at the end of
+the line or of the row, with a byte mask of the valid columns. The channel
+scale and bias vectors of a drain are read by ``jm_vpu_vec`` into one of two
+buffers of C words each, while the previous drain is still running. A drain
+whose vector addresses equal those of the buffer loaded last reuses it, so
+the M tiles of one N tile read their vectors once. The buffers are marked
+empty whenever the post-processor is idle, because the scratchpad can change
+between commands.
+
+The scale vector of the tile starting at column n0 is at
+``vec_addr + 4 n0``. The bias vector is at ``vec_addr + 4 n0`` without
+chan_scale and at ``B + 4 n0`` with it, where B is ``vec_addr + 4 N``
+rounded up to the next line.
+
+Post-process command
+--------------------
+
+``jm_vpu_src`` reads the source rows, the vector lines and the row values
+through one read port into four line queues, and cuts them into beats. With
+normalize, every row starts with one extra beat that carries the row value
+through the special-function unit as a reciprocal. Its result is held as
+1/v for the data beats of that row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Lines read
+   * - source
+     - ceil(cols s_in / line) per row, s_in 4 or 2 bytes
+   * - scale, bias
+     - ceil(cols / words per line) per row each
+   * - row values
+     - one per line of row values
+
+Row reductions
+--------------
+
+``jm_vpu_reduce`` combines a beat with a tree of L - 1 combine units, whose
+first level takes lanes 2i and 2i + 1. On the small build a chunk of 16
+columns is four beats, and two levels of ``jm_vpu_pair`` join the beat
+results in arrival order. The last item of a row without a partner is
+combined with the fill value, which gives the same bits as the fill columns
+of the specification. A chunk result is added to partial j mod 4, and the
+row result (p0 op p1) op (p2 op p3) is formed from a snapshot of the four
+partials. Sums use ``jm_fp32_add`` and the maximum a comparison delayed to
+the same latency.
+
+On the large build every beat is a chunk, and the partial of chunk j + 4
+must wait for the result of chunk j. The issue stage therefore inserts one
+idle cycle after every fourth beat of a row when a reduction is selected.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Large
+     - Small
+   * - Lanes (L)
+     - 16
+     - 4
+   * - Drain of one tile
+     - M C / L cycles
+     - M C / L cycles
+   * - Extra cycles per post-process row with normalize
+     - 1
+     - 1
+   * - Extra cycles with a reduction
+     - 1 per 4 beats
+     - 0
+
+Verification
+------------
+
+``make test-vpu`` checks ``jm_fp32_mul`` against the host FP32 multiply, the
+conversion lane (``jm_vpu_tofp`` and ``jm_vpu_cvt``) against a C++
+conversion written from the specification, with every input kind, output
+format and overflow mode, and ``jm_vpu_reduce`` with 16 and 4 lanes against
+a C++ reduction in the order of the specification, on rows of 1 to 300
+columns with NaN, infinities and both zeros. The drain path is checked by ``make test-acc`` and
+the whole unit by the top-level tests. ``dv/sva/jm_vpu_chk.sv`` checks the
+handshakes, row order and queue credits.
