@@ -205,8 +205,22 @@ void Model::exec_post(const uint8_t* bytes) {
     if (bias) bias_vec[c] = spad_read32(v.bias_addr + 4ull * c, &undefined);
   }
 
-  // read everything first so that an overlapping destination sees the old source
+  // bytes read by the command, 1 for the source and 2 for row values and vectors
   uint32_t src_size = in_bytes(f.in_fmt);
+  std::vector<uint8_t> reads(cfg.spad_bytes, 0);
+  for (uint32_t r = 0; r < f.rows; r++)
+    std::fill_n(reads.begin() + f.src_addr + uint64_t(r) * f.src_stride, uint64_t(f.cols) * src_size, 1);
+  if (sub_exp || normalize)
+    for (uint64_t i = 0; i < 4ull * f.rows; i++) reads[f.row_value_addr + i] |= 2;
+  for (uint64_t i = 0; i < 4ull * f.cols; i++) {
+    if (scale) reads[v.scale_addr + i] |= 2;
+    if (bias) reads[v.bias_addr + i] |= 2;
+  }
+  // only a destination exactly over the source with no wider elements is defined
+  bool in_place = f.dst_addr == f.src_addr && f.dst_stride == f.src_stride &&
+                  out_bytes(f.out_fmt) <= src_size;
+
+  // read everything first so that an overlapping destination sees the old source
   std::vector<uint32_t> raw(size_t(f.rows) * f.cols);
   std::vector<uint32_t> row_value(f.rows, 0);
   for (uint32_t r = 0; r < f.rows; r++) {
@@ -246,8 +260,9 @@ void Model::exec_post(const uint8_t* bytes) {
       uint32_t out = f.out_fmt == kOutInt32 ? element : convert_fp32(x, f.out_fmt, f.ovf_nan);
       uint64_t addr = f.dst_addr + uint64_t(r) * f.dst_stride + uint64_t(c) * dst_size;
       for (uint32_t i = 0; i < dst_size; i++) {
+        uint8_t read = reads[addr + i];
         spad[addr + i] = uint8_t(out >> (8 * i));
-        spad_undefined[addr + i] = undefined;
+        spad_undefined[addr + i] = undefined || (read & 2) || ((read & 1) && !in_place);
       }
     }
     if (reduce) reduced[r] = reduce_row(values, f.flags & kPostRowMax);
@@ -258,7 +273,7 @@ void Model::exec_post(const uint8_t* bytes) {
     uint64_t addr = f.red_addr + 4ull * r;
     for (int i = 0; i < 4; i++) {
       spad[addr + i] = uint8_t(reduced[r] >> (8 * i));
-      spad_undefined[addr + i] = undefined;
+      spad_undefined[addr + i] = undefined || reads[addr + i];
     }
   }
 }
