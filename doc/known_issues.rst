@@ -111,13 +111,6 @@ where that choice would decide a result.
        (-128.4 rounds to -128).
    * - Sign of the infinity for an E5M2 or BF16 overflow in NaN mode
      - The sign of the value.
-   * - Post-process with out_fmt INT32
-     - Legal only with INT32 or UINT32 input and without vectors, a
-       function, sub_exp or normalize, as for matmul. The 32 source bits
-       are copied.
-   * - Post-process row strides shorter than a row, and the alignment of
-       row_value_addr, red_addr and vec_addr
-     - Not checked.
    * - Function codes 8 to 15
      - FIELD.
    * - A row sum with a NaN
@@ -129,10 +122,6 @@ where that choice would decide a result.
        The ordering rules name load, store and matmul only.
      - Ring order, as for the others. The tests store a post-process
        result only after the command and read a matmul's C only after it.
-   * - A post-process whose destination overlaps its source, row values
-       or reductions
-     - The source and row values are read before anything is written. The
-       tests keep these ranges apart.
    * - The CORDIC stages of the special-function unit add 48 bits per
        coordinate, not 32, and its GELU and k ln2 stages hold multipliers
        of up to 37 x 18 and 10 x 53 bits.
