@@ -26,8 +26,9 @@ The state of every test is in ``dv/tests/README.rst``.
        ring order, so age is ring order. A queue head enters its engine
        only when all its ranges are granted. Until the scoreboard exists,
        one load, store or matmul runs at a time.
-     - planned: top-level ring with slow loads and a fast store path;
-       formal proof of age-ordered grants
+     - ``make test-sb`` and ``make formal-sb`` (scoreboard unit, not yet
+       connected, ordering proved to 16 cycles); planned: top-level ring
+       with slow loads and a fast store path
    * - DR-2
      - high
      - A load at the DMA queue head waits for a running matmul's read of

@@ -13,11 +13,13 @@ Features not built
 
    * - Feature
      - State
-   * - Region scoreboard (``jm_sb``)
-     - Not built. The command processor dispatches a load, store or matmul
-       only when no other one is in flight, which keeps the ordering rules
-       of the specification but runs the DMA and the array one command at a
-       time.
+   * - Region scoreboard (``jm_sb``) in the command processor
+     - Built and tested as a unit (``make test-sb``, ``make formal-sb``),
+       but not connected. The command processor dispatches a load, store
+       or matmul only when no other one is in flight, which keeps the
+       ordering rules of the specification but runs the DMA and the array
+       one command at a time. Completion records are still written one at
+       a time.
    * - Matmul with operands in memory, batching, transposes
      - Not built. The sequencer's DMA queue exists but is never used.
        Decode fails such matmuls with cause FIELD.
@@ -28,7 +30,8 @@ Features not built
        therefore writes wrong results.
    * - make coverage, formal, synth, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
-       proof (``make formal-spad``) that is outside CI.
+       proof (``make formal-spad``) that is outside CI, and so are the
+       scoreboard proofs (``make formal-sb``).
 
 Limits of what is built
 -----------------------
@@ -38,6 +41,18 @@ Limits of what is built
 
    * - Limit
      - Reason
+   * - The scoreboard's ordering proof (``make formal-sb``, task order) is
+       bounded at 16 cycles, with 3 entries, 2 command ids and 2-bit
+       addresses.
+     - abc pdr does not finish on it within four minutes, and k-induction
+       fails without an invariant that ties the watched ranges to the
+       table. The other scoreboard tasks are complete proofs.
+   * - A range that the oldest command registers after younger commands
+       (a tile range) must lie inside a range of its own of the same kind,
+       and at most RESERVED (2) such ranges may be held at a time.
+     - ``jm_sb`` makes younger entries wait for such a range, but a younger
+       command that was already granted is not stopped, and more tile
+       ranges than reserved entries can deadlock a full table.
    * - Completion records are written one at a time, one AXI round trip
        per retired command.
      - A second record in flight could land after a failed one, and a

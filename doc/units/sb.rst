@@ -1,0 +1,152 @@
+Region scoreboard
+=================
+
+The region scoreboard (``jm_sb``) orders the scratchpad accesses of commands that run at the same time. It holds a table of entries, one per registered byte range, each with its command id, region number, read or write kind and the range [base, end). A command is granted when no entry of an older command conflicts with one of its own: an older write overlapping one of its reads (read after write), or an older read or write overlapping one of its writes (write after read, write after write). Two reads never conflict, and the ranges of one command never block each other.
+
+Registration
+------------
+
+The command processor registers every scratchpad range of a command at decode, one range per beat, in ring order. The last beat of a command carries ``cmd_sb_reg_last``. A command without a scratchpad range sends a single beat with ``cmd_sb_reg_used`` at 0. A strided region is registered as its bounding range. Command ids are the command processor's own (its retirement queue index), so an id names at most one command at a time. A command becomes live with its first beat and is then younger than every live command, so age is ring order.
+
+A beat is held in one register stage. In the next cycle it is compared with every entry in parallel and written into the lowest free entry, together with its row of the conflict matrix (the entries it must wait for). The same comparison sets its column for younger entries, which is needed only for a range that the oldest command registers after younger ones (a tile range of the sequencer). The matrix is fixed when an entry is written, so the grant needs no comparator, only an AND-OR over the matrix, registered once.
+
+The last RESERVED free entries are taken only by the command that ``cmd_sb_oldest_id`` names. A beat that finds no entry it may take stays in the register stage and ``sb_cmd_reg_ready`` is 0, which stalls decode. A command that was already granted is never stalled.
+
+Release and flush
+-----------------
+
+A release with ``unit_sb_release_all`` frees every entry of the command, and the command processor issues it when the command retires. A release without it frees the entries of one region of the command, when a unit reports that it has finished with that region. ``cmd_sb_flush_ids`` frees every entry of each command it names, in one cycle. The command processor flushes the commands younger than a failing one and, on abort, every command. A beat in the register stage is dropped by a release or a flush that names it, so no entry outlives its release.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``cmd_sb_reg_valid``, ``sb_cmd_reg_ready``
+     - in, out
+     - registration handshake
+   * - ``cmd_sb_reg_id``, ``cmd_sb_reg_region``
+     - in
+     - command id and region number, unique within the command
+   * - ``cmd_sb_reg_used``, ``cmd_sb_reg_write``
+     - in
+     - beat carries a range, range is written
+   * - ``cmd_sb_reg_base``, ``cmd_sb_reg_end``
+     - in
+     - byte range [base, end), end one bit wider than base
+   * - ``cmd_sb_reg_last``
+     - in
+     - last beat of the command
+   * - ``cmd_sb_oldest_valid``, ``cmd_sb_oldest_id``
+     - in
+     - oldest unretired command, allowed into the reserved entries
+   * - ``unit_sb_release_valid`` and ``_id``, ``_all``, ``_region``
+     - in
+     - RELEASES release ports
+   * - ``cmd_sb_flush_valid``, ``cmd_sb_flush_ids``
+     - in
+     - flush of the commands in the id mask
+   * - ``sb_cmd_granted``
+     - out
+     - one bit per id, the command may enter its engine
+   * - ``sb_cmd_idle``
+     - out
+     - no beat held, no entry and no live command
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ENTRIES
+     - 16
+     - table entries
+   * - RESERVED
+     - 2
+     - entries only the oldest command may take
+   * - ID_W
+     - 3
+     - command id width
+   * - REGION_W
+     - 3
+     - region number width
+   * - ADDR_W
+     - 20
+     - byte address width
+   * - RELEASES
+     - 2
+     - release ports
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Last beat accepted to ``sb_cmd_granted``, no conflict
+     - 2
+   * - Release or flush to ``sb_cmd_granted`` of a waiting command
+     - 2
+   * - Release or flush to ``sb_cmd_granted`` low for that command
+     - 1
+
+A grant, once given, stays asserted until the command is released or flushed. ``sb_cmd_reg_ready`` depends on the release and flush inputs in the same cycle, so those must come from registers.
+
+Use by the units
+----------------
+
+A waiting command must hold no engine. The queues dispatch in ring order and look at the grant of their head only. Every conflict points to an older command and the oldest command has none, so the queues cannot deadlock as long as the oldest command's ranges fit in the table. The oldest command may register extra ranges after it was granted (tile ranges) only inside a range of its own of the same kind, and at most RESERVED of them at a time. A range outside its own ranges could overlap a younger command that was already granted.
+
+Verification
+------------
+
+``make test-sb`` runs ``tb_sb`` in two configurations, three seeds each. The testbench plays the command processor: it registers random commands of up to five ranges in ring order (one in sixteen without a range), dispatches the head of two queues when granted, releases regions early, retires in ring order, registers tile ranges for the oldest command, flushes the commands younger than a random one and aborts. The reference ``jm_sb_shadow`` keeps the ranges per command and region and computes the hazards from the ordering rules. Every grant is compared with it each cycle, a watchdog fails a run in which no command retires for 4,000 cycles, and the run fails if a traffic class (each hazard kind blocking a command, decode stall, flush, abort, tile range, early release) never occurs. ``jm_sb_chk`` is bound to ``jm_sb`` and asserts the same rules as concurrent properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - ENTRIES
+     - RESERVED
+     - ADDR_W
+     - Range length
+   * - dense
+     - 8
+     - 2
+     - 8
+     - 1 to 48 bytes
+   * - wide
+     - 16
+     - 2
+     - 20
+     - 1 to 300,000 bytes
+
+``make formal-sb`` runs SymbiYosys on ``jm_sb_formal`` with 3 entries, 1 reserved, 2 command ids, 2 regions and 2-bit addresses. The harness assumes ring-order registration and leaves releases and flushes free. It watches one range of an older command and one overlapping range of a younger command of a conflicting kind, each chosen by a free input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Result
+   * - order
+     - the younger command is not granted while both watched ranges are held (read after write, write after read, write after write)
+     - bounded proof, depth 16 cycles (abc bmc3)
+   * - live
+     - a grant names a live, completely registered command and holds until its release, and the oldest complete command is granted within 2 cycles while the table has room outside the reserved entries
+     - complete proof (abc pdr)
+   * - stall
+     - registration is refused only when more than ENTRIES - RESERVED ranges are held
+     - complete proof (abc pdr)
+   * - cover
+     - both conflict kinds and a decode stall are reached
+     - reached (smtbmc yices)
+
+The ordering task is bounded because abc pdr did not finish on it within four minutes and k-induction of depth 16 fails its induction step, since the harness states no invariant that ties the watched ranges to the table. Depth 16 covers filling the table, releasing every entry and reusing both ids.

@@ -1,0 +1,32 @@
+bind jm_sb jm_sb_chk #(
+    .ENTRIES (ENTRIES),
+    .RESERVED(RESERVED),
+    .ID_W    (ID_W),
+    .REGION_W(REGION_W),
+    .ADDR_W  (ADDR_W),
+    .RELEASES(RELEASES)
+) u_sb_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cmd_sb_reg_valid      (cmd_sb_reg_valid),
+    .sb_cmd_reg_ready      (sb_cmd_reg_ready),
+    .cmd_sb_reg_id         (cmd_sb_reg_id),
+    .cmd_sb_reg_region     (cmd_sb_reg_region),
+    .cmd_sb_reg_used       (cmd_sb_reg_used),
+    .cmd_sb_reg_write      (cmd_sb_reg_write),
+    .cmd_sb_reg_base       (cmd_sb_reg_base),
+    .cmd_sb_reg_end        (cmd_sb_reg_end),
+    .cmd_sb_reg_last       (cmd_sb_reg_last),
+    .unit_sb_release_valid (unit_sb_release_valid),
+    .unit_sb_release_id    (unit_sb_release_id),
+    .unit_sb_release_all   (unit_sb_release_all),
+    .unit_sb_release_region(unit_sb_release_region),
+    .cmd_sb_flush_valid    (cmd_sb_flush_valid),
+    .cmd_sb_flush_ids      (cmd_sb_flush_ids),
+    .sb_cmd_granted        (sb_cmd_granted),
+    .s0_valid              (s0_valid_q),
+    .s0_used               (s0_q.used),
+    .s0_oldest             (s0_oldest),
+    .s0_take               (s0_take),
+    .free_any              (free_count != '0)
+);

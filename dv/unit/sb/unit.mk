@@ -1,0 +1,56 @@
+# region scoreboard, unit testbench and proofs
+
+UNIT_TESTS += test-sb
+
+SB_UNIT_DIR := dv/unit/sb
+SB_UNIT_SOURCES := -f rtl/sb/sb.f dv/sva/jm_sb_shadow.sv dv/sva/jm_sb_chk.sv dv/sva/jm_sb_bind.sv \
+	$(SB_UNIT_DIR)/tb_sb.sv
+SB_UNIT_DEPS := $(wildcard rtl/sb/* dv/sva/jm_sb* $(SB_UNIT_DIR)/*.sv)
+SB_SEEDS := 1 2 3
+
+# dense: short addresses and a small table, so most ranges overlap and the table fills
+# wide: the full scratchpad address and the table size of the top level
+SB_CONFIGS := dense wide
+SB_PARAMS_dense := -GENTRIES=8 -GRESERVED=2 -GID_W=3 -GREGION_W=3 -GADDR_W=8 -GMAX_LEN=48
+SB_PARAMS_wide := -GENTRIES=16 -GRESERVED=2 -GID_W=3 -GREGION_W=3 -GADDR_W=20 -GMAX_LEN=300000
+
+$(BUILD_DIR)/unit-sb-dense/Vtb_sb $(BUILD_DIR)/unit-sb-wide/Vtb_sb: \
+		$(BUILD_DIR)/unit-sb-%/Vtb_sb: $(SB_UNIT_DEPS)
+	@mkdir -p $(@D)
+	@echo "test-sb $*: build"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --top-module tb_sb \
+	  $(SB_PARAMS_$*) -Mdir $(@D) -o Vtb_sb $(SB_UNIT_SOURCES) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
+.PHONY: test-sb
+test-sb: $(foreach config,$(SB_CONFIGS),$(BUILD_DIR)/unit-sb-$(config)/Vtb_sb)
+	@status=0; \
+	$(foreach config,$(SB_CONFIGS), \
+	  for seed in $(SB_SEEDS); do \
+	    echo "test-sb $(config): seed $$seed"; \
+	    $(BUILD_DIR)/unit-sb-$(config)/Vtb_sb +seed=$$seed \
+	      > $(BUILD_DIR)/unit-sb-$(config)/seed$$seed.log 2>&1 || status=1; \
+	    grep -E "^(ERROR|tb_sb|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-sb-$(config)/seed$$seed.log \
+	      | head -n 30; \
+	  done;) \
+	exit $$status
+
+# ordering is a bounded proof, the other groups are complete proofs
+SB_FORMAL_TASKS := order live stall cover
+SB_FORMAL_ORDER_DEPTH = $(shell sed -n "s/^order: depth //p" dv/unit/sb/formal/sb.sby)
+
+.PHONY: formal-sb
+formal-sb:
+	@mkdir -p $(BUILD_DIR)/unit-sb-formal
+	@for task in $(SB_FORMAL_TASKS); do \
+	  rm -rf $(CURDIR)/$(BUILD_DIR)/unit-sb-formal/$$task; \
+	  (cd dv/unit/sb/formal && sby -f sb.sby -d $(CURDIR)/$(BUILD_DIR)/unit-sb-formal/$$task $$task) \
+	    > $(BUILD_DIR)/unit-sb-formal/$$task.log 2>&1 || { tail -n 20 $(BUILD_DIR)/unit-sb-formal/$$task.log; exit 1; }; \
+	  grep -q "DONE (PASS" $(BUILD_DIR)/unit-sb-formal/$$task.log || { tail -n 20 $(BUILD_DIR)/unit-sb-formal/$$task.log; exit 1; }; \
+	  case $$task in \
+	    order) echo "formal-sb order: bounded proof, depth $(SB_FORMAL_ORDER_DEPTH) cycles";; \
+	    cover) echo "formal-sb cover: every cover reached";; \
+	    *) echo "formal-sb $$task: complete proof";; \
+	  esac; \
+	  grep -E "summary: (engine|Elapsed clock)|DONE" $(BUILD_DIR)/unit-sb-formal/$$task.log; \
+	done

@@ -1,0 +1,1 @@
+rtl/sb/jm_sb.sv
