@@ -130,8 +130,11 @@ On the large build every beat is a chunk, and the partial of chunk j + 4
 must wait for the result of chunk j. The issue stage therefore inserts one
 idle cycle after every fourth beat of a row when a reduction is selected.
 
-Results
--------
+Sizes and rates
+---------------
+
+The figures below follow from the structure. No test measures the drain
+or post-process rate on its own.
 
 .. list-table::
    :header-rows: 1
@@ -142,9 +145,15 @@ Results
    * - Lanes (L)
      - 16
      - 4
-   * - Drain of one tile
-     - M C / L cycles
-     - M C / L cycles
+   * - Beats per drain row
+     - ceil(n_valid / 16)
+     - ceil(n_valid / 4)
+   * - Beat queue entries
+     - 128
+     - 128
+   * - Issue to beat queue
+     - 28 + SFU_LATENCY cycles
+     - 28 + SFU_LATENCY cycles
    * - Extra cycles per post-process row with normalize
      - 1
      - 1

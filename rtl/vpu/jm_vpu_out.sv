@@ -192,7 +192,7 @@ module jm_vpu_out
   logic red_pop;
   out_entry_t red_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  // one line per line of rows, well below the queue depth
+  // the queue is not credited, its overflow is asserted in the checker
   logic red_in_ready;
   logic [$clog2(OUT_DEPTH+3)-1:0] red_count;
   /* verilator lint_on UNUSEDSIGNAL */
