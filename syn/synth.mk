@@ -1,0 +1,101 @@
+# hierarchical synthesis and static timing of both builds, ASAP7 slow corner
+
+FLOW_HOME ?= /opt/orfs/flow
+STA ?= sta
+
+SYN_DIR := $(BUILD_DIR)/synth
+SYN_WORK := $(abspath $(SYN_DIR)/flow)
+SYN_RESULTS := $(SYN_WORK)/results/asap7/jm_mxu
+SYN_REPORTS := $(SYN_WORK)/reports/asap7/jm_mxu
+SYN_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBERTY := $(addprefix $(SYN_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	fakeram7_256x256.lib fakeregfile_128x64.lib)
+# the CORDIC stage joins once the special-function unit has a file list
+SYN_SFU_F := $(wildcard rtl/sfu/sfu.f)
+
+SYN_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/keep_units.tcl \
+	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f $(SYN_SFU_F))
+
+# blocks timed on their own, then as timing models inside the tops
+SYN_UNITS := pe fp32_add colred_col_large colred_col_small acc_slice_large acc_slice_small
+SYN_TOPS := top_large top_small
+
+syn_design_pe := jm_pe
+syn_params_pe := FP4_LANE 0
+syn_design_fp32_add := jm_fp32_add
+syn_design_colred_col_large := jm_colred_col
+syn_params_colred_col_large := BUILD jm_pkg::JM_BUILD_LARGE COL 0
+syn_design_colred_col_small := jm_colred_col
+syn_params_colred_col_small := BUILD jm_pkg::JM_BUILD_SMALL COL 0
+syn_design_acc_slice_large := jm_acc_slice
+syn_params_acc_slice_large := BUILD jm_pkg::JM_BUILD_LARGE
+syn_design_acc_slice_small := jm_acc_slice
+syn_params_acc_slice_small := BUILD jm_pkg::JM_BUILD_SMALL
+
+ifneq ($(SYN_SFU_F),)
+SYN_UNITS += cordic_stage
+syn_design_cordic_stage := jm_sfu_stage
+syn_params_cordic_stage := ITERATION 1
+endif
+
+syn_blocks_large := pe:jm_pe colred_col_large:jm_colred_col acc_slice_large:jm_acc_slice
+syn_blocks_small := pe:jm_pe colred_col_small:jm_colred_col acc_slice_small:jm_acc_slice
+syn_design_top_large := jm_mxu_top
+syn_params_top_large := BUILD jm_pkg::JM_BUILD_LARGE
+syn_design_top_small := jm_mxu_top
+syn_params_top_small := BUILD jm_pkg::JM_BUILD_SMALL
+ifneq ($(SYN_SFU_F),)
+syn_blocks_large += cordic_stage:jm_sfu_stage
+syn_blocks_small += cordic_stage:jm_sfu_stage
+endif
+syn_blocks_top_large := $(syn_blocks_large)
+syn_blocks_top_small := $(syn_blocks_small)
+
+syn_block_units = $(foreach block,$(syn_blocks_$(1)),$(word 1,$(subst :, ,$(block))))
+syn_block_designs = $(foreach block,$(syn_blocks_$(1)),$(word 2,$(subst :, ,$(block))))
+
+.PHONY: synth
+
+# the tops take longest, so their netlists are started first
+synth: $(foreach top,$(SYN_TOPS),$(SYN_DIR)/$(top).v) \
+		$(foreach name,$(SYN_UNITS) $(SYN_TOPS),$(SYN_DIR)/$(name).sta)
+	@$(PYTHON) syn/report.py --dir $(SYN_DIR) --units $(SYN_UNITS) --tops $(SYN_TOPS) \
+	  $(foreach top,$(SYN_TOPS),$(foreach block,$(syn_blocks_$(top)),--block $(top)=$(block)))
+
+# the flow runs as a separate make, so this make's variables must not leak into it
+syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) JM_VARIANT=$(1) \
+	JM_DESIGN=$(syn_design_$(1)) JM_PARAMS="$(syn_params_$(1))" \
+	JM_BLACKBOXES="$(call syn_block_designs,$(1))" JM_EXTRA_F="$(SYN_SFU_F)" \
+	JM_KEEP_UNITS=$(if $(filter $(1),$(SYN_TOPS)),1,0) synth
+
+syn_netlist_rule = \
+	@mkdir -p $(SYN_DIR); \
+	echo "synth $*: yosys"; \
+	rm -rf $(SYN_RESULTS)/$* $(SYN_REPORTS)/$* $(SYN_WORK)/logs/asap7/jm_mxu/$*; \
+	$(call syn_flow,$*) > $(SYN_DIR)/$*.flow.log 2>&1 || { tail -30 $(SYN_DIR)/$*.flow.log; exit 1; }; \
+	cp $(SYN_RESULTS)/$*/1_2_yosys.v $@
+
+syn_sta_rule = \
+	@echo "synth $*: sta"; \
+	JM_LIBERTY="$(SYN_LIBERTY) $(2)" JM_NETLIST=$< JM_DESIGN=$(syn_design_$*) \
+	  JM_BLOCKS="$(call syn_block_designs,$*)" \
+	  JM_SDC=syn/jm_mxu.sdc JM_REPORT=$(SYN_DIR)/$*.sta.tmp JM_PATHS=$(SYN_DIR)/$*.paths \
+	  JM_MODEL=$(1) $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/$*.sta.log 2>&1 || \
+	  { tail -30 $(SYN_DIR)/$*.sta.log; exit 1; }; \
+	mv $(SYN_DIR)/$*.sta.tmp $@
+
+$(foreach name,$(SYN_UNITS) $(SYN_TOPS),$(SYN_DIR)/$(name).v): $(SYN_DIR)/%.v: $(SYN_SOURCES)
+	$(syn_netlist_rule)
+
+$(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit).sta): $(SYN_DIR)/%.sta: $(SYN_DIR)/%.v \
+		syn/sta.tcl syn/jm_mxu.sdc
+	$(call syn_sta_rule,$(SYN_DIR)/$*.lib,)
+
+# the tops read their blocks as timing models written by the unit runs
+.SECONDEXPANSION:
+$(foreach top,$(SYN_TOPS),$(SYN_DIR)/$(top).sta): $(SYN_DIR)/%.sta: $(SYN_DIR)/%.v \
+		syn/sta.tcl syn/jm_mxu.sdc $$(foreach unit,$$(call syn_block_units,$$*),$(SYN_DIR)/$$(unit).sta)
+	$(call syn_sta_rule,,$(foreach unit,$(call syn_block_units,$*),$(SYN_DIR)/$(unit).lib))
