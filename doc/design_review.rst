@@ -26,9 +26,10 @@ The state of every test is in ``dv/tests/README.rst``.
        ring order, so age is ring order. A queue head enters its engine
        only when all its ranges are granted. Until the scoreboard exists,
        one load, store or matmul runs at a time.
-     - ``make test-sb`` and ``make formal-sb`` (scoreboard unit, not yet
-       connected, ordering proved to 16 cycles); planned: top-level ring
-       with slow loads and a fast store path
+     - top-level ``dr1_slow_loads`` (slow read data, fast writes, a load
+       into A after the matmul, small build); ``make test-sb`` and
+       ``make formal-sb`` (scoreboard unit, not yet connected, ordering
+       proved to 16 cycles)
    * - DR-2
      - high
      - A load at the DMA queue head waits for a running matmul's read of
@@ -38,9 +39,10 @@ The state of every test is in ``dv/tests/README.rst``.
      - A waiting command holds no engine. The sequencer's prefetch and
        store traffic has its own DMA queue, served first. Scoreboard
        entries are reserved for the oldest command's tiles.
-     - planned: matmul with B in memory and resident A, followed by a load
-       into A; top-level ``pp_dr2_drain`` (post-process commands of C
-       queued behind and between matmuls, small build)
+     - top-level ``dr2_b_mem_resident_a`` (matmul with B in memory and
+       resident A, a load into A and a post-process of C, listed as a
+       known failure); top-level ``pp_dr2_drain`` (post-process commands
+       of C queued behind and between matmuls, small build)
    * - DR-3
      - high
      - SLVERR on burst 5 of a load while a matmul that reads its region
@@ -51,9 +53,12 @@ The state of every test is in ``dv/tests/README.rst``.
        blocked semaphore wait is released, the array empties, every
        outstanding AXI transfer drains, then younger commands retire as
        CANCELLED.
-     - top-level ``err_load_read``, ``err_store_write``, ``err_fetch``,
-       ``err_record``, ``err_signal_write``, ``err_random_reads``,
-       ``abort_dma`` (small build); DMA unit test error phases
+     - top-level ``dr3_load_error_waiter`` (SLVERR and DECERR on burst 5
+       of a load that a younger matmul waits on), ``err_load_read``,
+       ``err_store_write``, ``err_fetch``, ``err_record``,
+       ``err_signal_write``, ``err_random_reads``, ``abort_dma`` (small
+       build); ``dr3_load_error_mem_waiter`` (the same with B and C in
+       memory, listed as a known failure); DMA unit test error phases
    * - DR-4
      - high
      - SLVERR on the write of command 7's record gives command 7 a second
@@ -116,7 +121,10 @@ The state of every test is in ``dv/tests/README.rst``.
        present, decided once per row, and fixed delay lines give the skew.
        Transposed A is gathered a block at a time into a double buffer.
      - ``make test-feed`` (row launch under 30% to 80% scratchpad
-       refusal); transposed GEMMs planned
+       refusal); top-level ``dr9_trans_contention`` (transposed A, B and
+       both for INT8, FP8 and E2M1 beside loads and post-processes) and
+       ``mm_trans_int``, ``mm_trans_fp8``, ``mm_trans_e2m1``, listed as
+       known failures
    * - DR-10
      - medium
      - 512 cubed INT8 with C stored to memory: the last tile's store waits
@@ -161,8 +169,9 @@ The state of every test is in ``dv/tests/README.rst``.
        keep serving older commands until they retire, then drain and
        halt. Abort alone stops everything at once. One engine command at a
        time, as built now, meets this trivially.
-     - top-level ``err_younger_during_matmul`` (small build); a
-       concurrent older matmul planned with the scoreboard
+     - top-level ``err_younger_during_matmul`` (small build);
+       ``dr14_mem_matmul_younger_error`` (A and C in memory, SLVERR
+       halfway through a younger load, listed as a known failure)
    * - DR-15
      - medium
      - Large build, FP4 with scales, M = 2, K = 32. A pass covers four

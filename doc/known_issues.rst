@@ -85,6 +85,12 @@ Limits of what is built
        with the group before takes two cycles in the picker.
      - Only the large build has groups of more than one byte. The rate
        cost applies to such rows only.
+   * - The CORDIC stages of the special-function unit add 48 bits per
+       coordinate, not 32, and its GELU and k ln2 stages hold multipliers
+       of up to 37 x 18 and 10 x 53 bits.
+     - Tanh keeps its relative accuracy down to 2^-12 only with 44
+       fraction bits. The wider adder adds about one logic level. None of
+       these stages is timed yet.
    * - A post-process with chan_scale or bias reads its vector lines again
        for every row, one scale and one bias line per source line.
      - The vectors of a post-process row can be far longer than the C
@@ -106,14 +112,20 @@ Limits of what is built
        SFU_LATENCY = 91).
      - The lane pipeline cannot stall, so every beat in flight holds a
        queue entry.
+   * - A special-function lane has 91 stages and about 22,000 flop bits
+       (counted from its stage registers), so the large build's 16 lanes
+       hold about 350,000.
+     - One radix-2 iteration per stage (43 hyperbolic, 30 linear) with a
+       uniform datapath. The radix-4 redundant form would halve the
+       stage count and is not built.
 
 Specification points decided by the model
 -----------------------------------------
 
 The specification is silent or open on the points below. The reference
-model (``dv/model/jm_model_cvt.cpp``, ``dv/model/jm_model_pp.cpp``) takes
-the choice given, and the conversion and post-process tests avoid the cases
-where that choice would decide a result.
+model (``dv/model/jm_model.cpp``, ``dv/model/jm_model_cvt.cpp``,
+``dv/model/jm_model_pp.cpp``) takes the choice given, and the tests avoid
+the cases where that choice would decide a result.
 
 .. list-table::
    :header-rows: 1
@@ -137,18 +149,35 @@ where that choice would decide a result.
        The ordering rules name load, store and matmul only.
      - Ring order, as for the others. The tests store a post-process
        result only after the command and read a matmul's C only after it.
-   * - The CORDIC stages of the special-function unit add 48 bits per
-       coordinate, not 32, and its GELU and k ln2 stages hold multipliers
-       of up to 37 x 18 and 10 x 53 bits.
-     - Tanh keeps its relative accuracy down to 2^-12 only with 44
-       fraction bits. The wider adder adds about one logic level. None of
-       these stages is timed yet.
-   * - A special-function lane has 91 stages and about 22,000 flop bits
-       (counted from its stage registers), so the large build's 16 lanes
-       hold about 350,000.
-     - One radix-2 iteration per stage (43 hyperbolic, 30 linear) with a
-       uniform datapath. The radix-4 redundant form would halve the
-       stage count and is not built.
+   * - The smallest staging region for a matmul with operands in memory.
+       The specification gives no size rule.
+     - Any size of at least 1 KiB is legal, and size 0 fails with FIELD.
+       The tests give the staging region an eighth of the scratchpad, or
+       a quarter for K = 65,536.
+   * - The cause for a staging region outside the scratchpad or over a
+       scratchpad operand
+     - RANGE outside the scratchpad, FIELD for an overlap. Scales and
+       channel vectors count as scratchpad operands, and each batch of an
+       operand counts from its first row to the end of its last row. The
+       staging region is ignored when no operand is in memory.
+   * - Rules for an operand in memory. The alignment and stride rules name
+       scratchpad operands only.
+     - Any byte address and any row stride are legal. The extent over all
+       batches must not exceed 2^48 (FIELD otherwise), as for a load.
+   * - Block scales and channel vectors of a batched matmul. Batch b adds
+       its offset to "each base address".
+     - The batch offset applies to A, B and C only, and every batch uses
+       the same scales and vectors. The tests run batches without scales.
+   * - Contents of the staging region after a matmul with operands in
+       memory
+     - Undefined, and the tests never read them back.
+   * - C rows or batches that overlap, possible with C in memory or a C
+       batch stride shorter than a batch
+     - Bytes written more than once are undefined.
+   * - Traffic classes of operand reads and C writes in memory
+     - Operand reads use ID 0x4 and C writes ID 0xC, and errors on them
+       give READ_* and WRITE_* causes. When both an operand read and a C
+       write would fail, the model reports the read.
 
 Timing
 ------
@@ -183,10 +212,11 @@ Verification
        large-build feeder test (``make test-feed``) covers FP8 and E2M1
        passes with scales, and the large array test covers the reduction.
    * - INT8 sums at K = 65,536
-     - Not run. B in the scratchpad takes one line per K row, so the
-       largest K that fits is 7,936 on the small build. The u8 x u8 test
-       reaches sums of about 2^29. Operands in memory are needed for the
-       full K.
+     - Not run on the design. B in the scratchpad takes one line per K
+       row, so the largest K that fits is 7,936 on the small build, and
+       the u8 x u8 test reaches sums of about 2^29. ``mm_dr7_u8_mem`` runs
+       the full K with operands in memory and is listed as a known
+       failure.
    * - Surviving mutants
      - Six of the 40 mutants in ``dv/mutants/table.csv`` survive their
        targets. They are listed with their reasons in
@@ -231,8 +261,28 @@ Verification
        not fill yet. Their matmuls without vectors or function match the
        model.
    * - ``cvt_dr7_u8_sum``
-     - It needs transposed B, which neither the design nor the model
-       executes.
+     - It needs transposed B, which the design does not execute. The
+       model executes it only when a test sets ``Model::full_matmul``,
+       which this test does not.
+   * - ``mm_placements``, ``mm_batch``, ``mm_trans_int``, ``mm_trans_fp8``,
+       ``mm_trans_e2m1``, ``mm_mem_slow_memory``, ``mm_dr7_u8_mem``,
+       ``dr2_b_mem_resident_a``, ``dr3_load_error_mem_waiter``,
+       ``dr9_trans_contention``, ``dr14_mem_matmul_younger_error``,
+       ``err_mm_prefetch``, ``err_mm_c_store``, ``abort_every_engine``,
+       ``random_ring_every_command``
+     - They fail on the small build and are listed in
+       ``dv/tests/known_failures.txt``, because decode fails matmuls with
+       operands in memory, batches or transposes with FIELD. The model
+       runs them with ``Model::full_matmul`` set. Their commands that the
+       design runs today match the model. None of them has run on a
+       design that executes these matmuls, so the tests themselves are
+       unproven against one.
+   * - Concurrency cases DR-1, DR-3 and DR-14
+     - ``dr1_slow_loads``, ``dr3_load_error_waiter`` and
+       ``err_post_in_flight`` pass, but the design runs one load, store or
+       matmul at a time, so they do not yet reach concurrent dispatch.
+       Their orderings are checked again once the region scoreboard is
+       built.
 
 Targets
 -------

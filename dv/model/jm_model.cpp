@@ -77,6 +77,11 @@ struct MatmulFields {
   uint32_t c_stride;
   uint32_t a_scale_addr;
   uint32_t b_scale_addr;
+  uint64_t a_batch_bytes;
+  uint64_t b_batch_bytes;
+  uint64_t c_batch_bytes;
+  uint64_t staging_addr;
+  uint64_t staging_bytes;
 };
 
 MatmulFields matmul_fields(const uint8_t* bytes) {
@@ -99,11 +104,23 @@ MatmulFields matmul_fields(const uint8_t* bytes) {
   f.c_stride = uint32_t(field(bytes, 40, 3));
   f.a_scale_addr = uint32_t(field(bytes, 52, 3));
   f.b_scale_addr = uint32_t(field(bytes, 55, 3));
+  f.a_batch_bytes = 64 * field(bytes, 43, 3);
+  f.b_batch_bytes = 64 * field(bytes, 46, 3);
+  f.c_batch_bytes = 64 * field(bytes, 49, 3);
+  uint32_t staging = uint32_t(field(bytes, 61, 3));
+  f.staging_addr = 64ull * (staging & 0x3FFF);
+  f.staging_bytes = 1024ull * (staging >> 14);
   return f;
 }
 
+constexpr uint8_t kFlagAMem = 0x01;
+constexpr uint8_t kFlagBMem = 0x02;
+constexpr uint8_t kFlagCMem = 0x04;
+constexpr uint8_t kFlagATrans = 0x08;
+constexpr uint8_t kFlagBTrans = 0x10;
 constexpr uint8_t kFlagAScaled = 0x20;
 constexpr uint8_t kFlagBScaled = 0x40;
+constexpr uint8_t kFlagsMem = kFlagAMem | kFlagBMem | kFlagCMem;
 
 bool legal_pair(uint8_t a_fmt, uint8_t b_fmt) {
   if (a_fmt <= kFmtUint8) return b_fmt <= kFmtUint8;
@@ -116,14 +133,36 @@ uint64_t stored_row(uint8_t format, uint32_t count) {
   return format == kFmtE2m1 ? (uint64_t(count) + 1) / 2 : count;
 }
 
-uint8_t element_code(const std::vector<uint8_t>& spad, uint8_t format, uint64_t row_addr,
-                     uint32_t index) {
-  if (format != kFmtE2m1) return spad[row_addr + index];
-  uint8_t byte = spad[row_addr + index / 2];
-  return index & 1 ? byte >> 4 : byte & 0xF;
-}
-
 const uint32_t kOutBytes[6] = {4, 4, 2, 1, 1, 1};
+
+// stored rows of one operand in one batch
+struct Operand {
+  bool memory;
+  uint64_t base;
+  uint64_t batch_bytes;
+  uint32_t stride;
+  uint32_t rows;
+  uint64_t row_bytes;
+
+  uint64_t start(uint32_t batch) const { return base + batch_bytes * batch; }
+  uint64_t row(uint32_t batch, uint32_t index) const { return start(batch) + uint64_t(index) * stride; }
+  uint64_t end(uint32_t batch) const { return row(batch, rows - 1) + row_bytes; }
+};
+
+// A, B and C in that order
+std::vector<Operand> matmul_operands(const MatmulFields& f) {
+  bool a_trans = f.flags & kFlagATrans;
+  bool b_trans = f.flags & kFlagBTrans;
+  uint8_t out_fmt = f.out_fmt < 6 ? f.out_fmt : 0;
+  return {
+      {bool(f.flags & kFlagAMem), f.a_addr, f.a_batch_bytes, f.a_stride, a_trans ? f.k : f.m,
+       stored_row(f.a_fmt, a_trans ? f.m : f.k)},
+      {bool(f.flags & kFlagBMem), f.b_addr, f.b_batch_bytes, f.b_stride, b_trans ? f.n : f.k,
+       stored_row(f.b_fmt, b_trans ? f.k : f.n)},
+      {bool(f.flags & kFlagCMem), f.c_addr, f.c_batch_bytes, f.c_stride, f.m,
+       uint64_t(f.n) * kOutBytes[out_fmt]},
+  };
+}
 
 }  // namespace
 
@@ -473,25 +512,54 @@ uint8_t Model::check_matmul(const uint8_t* bytes) const {
   if (fp && f.out_fmt == 0) return kCauseField;
 
   // what the design as built supports
-  if ((f.flags & 0x1F) || f.batch != 1) return kCauseField;
+  if (!full_matmul && ((f.flags & 0x1F) || f.batch != 1)) return kCauseField;
   if (!conversion_built && (f.out_fmt != (fp ? 1 : 0) || (f.output & 0x60) || f.function != 0))
     return kCauseField;
   if (check_matmul_output(bytes, false)) return kCauseField;
 
+  // field rules
+  auto operands = matmul_operands(f);
+  uint32_t last = f.batch - 1;
   uint64_t line = cfg.line_bytes;
-  uint32_t c_row = f.n * kOutBytes[f.out_fmt];
-  if (f.a_addr % line || f.b_addr % line || f.c_addr % line) return kCauseField;
-  if (f.a_stride % line || f.b_stride % line || f.c_stride % line) return kCauseField;
-  uint64_t a_row = stored_row(f.a_fmt, f.k);
-  uint64_t b_row = stored_row(f.b_fmt, f.n);
-  if (f.a_stride < a_row || f.b_stride < b_row || f.c_stride < c_row) return kCauseField;
+  for (const Operand& op : operands) {
+    if (op.memory) {
+      if (op.end(last) > kAddrLimit) return kCauseField;
+      continue;
+    }
+    if (op.base % line || op.stride % line || op.stride < op.row_bytes) return kCauseField;
+  }
 
-  uint64_t a_end = f.a_addr + uint64_t(f.m - 1) * f.a_stride + a_row;
-  uint64_t b_end = f.b_addr + uint64_t(f.k - 1) * f.b_stride + b_row;
-  uint64_t c_end = f.c_addr + uint64_t(f.m - 1) * f.c_stride + c_row;
-  if (a_end > cfg.spad_bytes || b_end > cfg.spad_bytes || c_end > cfg.spad_bytes)
-    return kCauseRange;
+  // the staging region must not share a byte with any scratchpad input or output
+  bool staged = f.flags & kFlagsMem;
   uint64_t blocks = (f.k + kBlockK - 1) / kBlockK;
+  if (staged) {
+    if (f.staging_bytes == 0) return kCauseField;
+    uint64_t low = f.staging_addr;
+    uint64_t high = f.staging_addr + f.staging_bytes;
+    auto overlaps = [&](uint64_t start, uint64_t end) { return start < high && end > low; };
+    for (const Operand& op : operands) {
+      if (op.memory) continue;
+      for (uint32_t batch = 0; batch <= last; batch++)
+        if (overlaps(op.start(batch), op.end(batch))) return kCauseField;
+    }
+    if ((f.flags & kFlagAScaled) && overlaps(f.a_scale_addr, f.a_scale_addr + f.m * blocks))
+      return kCauseField;
+    if ((f.flags & kFlagBScaled) && overlaps(f.b_scale_addr, f.b_scale_addr + f.n * blocks))
+      return kCauseField;
+    bool scale = f.output & 0x20;
+    bool bias = f.output & 0x40;
+    if (scale || bias) {
+      uint64_t vec = field(bytes, 58, 3);
+      uint64_t vec_end = vec + (scale ? 4ull * f.n : 0);
+      if (bias) vec_end = (vec_end + line - 1) / line * line + 4ull * f.n;
+      if (overlaps(vec, vec_end)) return kCauseField;
+    }
+  }
+
+  // ranges
+  for (const Operand& op : operands)
+    if (!op.memory && op.end(last) > cfg.spad_bytes) return kCauseRange;
+  if (staged && f.staging_addr + f.staging_bytes > cfg.spad_bytes) return kCauseRange;
   if ((f.flags & kFlagAScaled) && f.a_scale_addr + f.m * blocks > cfg.spad_bytes)
     return kCauseRange;
   if ((f.flags & kFlagBScaled) && f.b_scale_addr + f.n * blocks > cfg.spad_bytes)
@@ -535,8 +603,7 @@ bool Model::execute(uint32_t slot, const uint8_t* bytes, uint8_t* cause) {
     case kOpMatmul:
       *cause = check_matmul(bytes);
       if (*cause) return false;
-      exec_matmul(bytes);
-      return true;
+      return exec_matmul(bytes, cause);
     case kOpPost:
       *cause = check_post(bytes);
       if (*cause) return false;
@@ -634,62 +701,110 @@ bool Model::exec_store(const uint8_t* bytes, uint8_t* cause) {
   return true;
 }
 
-void Model::exec_matmul(const uint8_t* bytes) {
+bool Model::exec_matmul(const uint8_t* bytes, uint8_t* cause) {
   MatmulFields f = matmul_fields(bytes);
-  bool fp = is_fp_format(f.a_fmt);
-  bool undefined = false;
+  auto operands = matmul_operands(f);
+  const Operand& a_op = operands[0];
+  const Operand& b_op = operands[1];
+  const Operand& c_op = operands[2];
 
-  // gather operand codes
-  std::vector<uint8_t> a(size_t(f.m) * f.k);
-  std::vector<uint8_t> b(size_t(f.k) * f.n);
-  for (uint32_t m = 0; m < f.m; m++) {
-    uint64_t row = f.a_addr + uint64_t(m) * f.a_stride;
-    for (uint64_t i = 0; i < stored_row(f.a_fmt, f.k); i++)
-      undefined |= spad_undefined[row + i] != 0;
-    for (uint32_t k = 0; k < f.k; k++) a[size_t(m) * f.k + k] = element_code(spad, f.a_fmt, row, k);
-  }
-  for (uint32_t k = 0; k < f.k; k++) {
-    uint64_t row = f.b_addr + uint64_t(k) * f.b_stride;
-    for (uint64_t i = 0; i < stored_row(f.b_fmt, f.n); i++)
-      undefined |= spad_undefined[row + i] != 0;
-    for (uint32_t n = 0; n < f.n; n++) b[size_t(k) * f.n + n] = element_code(spad, f.b_fmt, row, n);
-  }
-
-  std::vector<uint32_t> c(size_t(f.m) * f.n, 0);
-  uint8_t kind;
-  if (fp) {
-    FpGemm gemm{f.a_fmt, f.b_fmt, f.m, f.n, f.k, std::move(a), std::move(b), {}, {}};
-    auto gather_scales = [&](uint64_t addr, uint64_t bytes, std::vector<uint8_t>& scales) {
-      scales.assign(spad.begin() + addr, spad.begin() + addr + bytes);
-      for (uint64_t i = 0; i < bytes; i++) undefined |= spad_undefined[addr + i] != 0;
-    };
-    if (f.flags & kFlagAScaled)
-      gather_scales(f.a_scale_addr, uint64_t(f.m) * gemm.blocks(), gemm.a_scale);
-    if (f.flags & kFlagBScaled)
-      gather_scales(f.b_scale_addr, uint64_t(f.n) * gemm.blocks(), gemm.b_scale);
-    std::FILE* log = fp_log_path.empty() ? nullptr : std::fopen(fp_log_path.c_str(), "a");
-    c = fp_gemm(gemm, log);
-    if (log) std::fclose(log);
-    kind = kKindFp32;
-  } else {
-    bool a_signed = f.a_fmt == kFmtInt8;
-    bool b_signed = f.b_fmt == kFmtInt8;
-    for (uint32_t m = 0; m < f.m; m++) {
-      uint32_t* c_row = &c[size_t(m) * f.n];
-      for (uint32_t k = 0; k < f.k; k++) {
-        uint8_t raw_a = a[size_t(m) * f.k + k];
-        int32_t a_value = a_signed ? int32_t(int8_t(raw_a)) : int32_t(raw_a);
-        if (a_value == 0) continue;
-        const uint8_t* b_row = &b[size_t(k) * f.n];
-        for (uint32_t n = 0; n < f.n; n++) {
-          int32_t b_value = b_signed ? int32_t(int8_t(b_row[n])) : int32_t(b_row[n]);
-          c_row[n] += uint32_t(a_value * b_value);
+  // error responses on operand reads and result writes in memory
+  uint64_t bus = cfg.bus_bytes;
+  for (uint32_t batch = 0; batch < f.batch; batch++) {
+    for (const Operand* op : {&a_op, &b_op}) {
+      if (!op->memory) continue;
+      for (uint32_t row = 0; row < op->rows; row++) {
+        uint64_t first = op->row(batch, row) / bus * bus;
+        uint64_t last = (op->row(batch, row) + op->row_bytes + bus - 1) / bus * bus;
+        uint8_t resp = 0;
+        if (error_hit(first, last - first, kIdDmaRead, &resp)) {
+          *cause = resp == kSlverr ? kCauseReadSlverr : kCauseReadDecerr;
+          return false;
         }
       }
     }
-    kind = a_signed || b_signed ? kKindInt32 : kKindUint32;
   }
-  write_matmul_c(bytes, c, kind, undefined);
+  if (c_op.memory) {
+    for (uint32_t batch = 0; batch < f.batch; batch++) {
+      for (uint32_t row = 0; row < c_op.rows; row++) {
+        uint8_t resp = 0;
+        if (error_hit(c_op.row(batch, row), c_op.row_bytes, kIdDmaWrite, &resp)) {
+          *cause = resp == kSlverr ? kCauseWriteSlverr : kCauseWriteDecerr;
+          return false;
+        }
+      }
+    }
+  }
+
+  SparseMem written;
+  bool fp = is_fp_format(f.a_fmt);
+  bool track = f.batch > 1 || c_op.memory;
+  for (uint32_t batch = 0; batch < f.batch; batch++) {
+    bool undefined = false;
+    auto code = [&](const Operand& op, uint8_t format, uint32_t row, uint32_t index) {
+      uint64_t addr = op.row(batch, row) + (format == kFmtE2m1 ? index / 2 : index);
+      uint8_t byte;
+      if (op.memory) {
+        byte = mem.read8(addr);
+        undefined |= mem_undefined.read8(addr) != 0;
+      } else {
+        byte = spad[addr];
+        undefined |= spad_undefined[addr] != 0;
+      }
+      if (format != kFmtE2m1) return byte;
+      return uint8_t(index & 1 ? byte >> 4 : byte & 0xF);
+    };
+    bool a_trans = f.flags & kFlagATrans;
+    bool b_trans = f.flags & kFlagBTrans;
+    std::vector<uint8_t> a(size_t(f.m) * f.k);
+    std::vector<uint8_t> b(size_t(f.k) * f.n);
+    for (uint32_t m = 0; m < f.m; m++)
+      for (uint32_t k = 0; k < f.k; k++)
+        a[size_t(m) * f.k + k] = a_trans ? code(a_op, f.a_fmt, k, m) : code(a_op, f.a_fmt, m, k);
+    for (uint32_t k = 0; k < f.k; k++)
+      for (uint32_t n = 0; n < f.n; n++)
+        b[size_t(k) * f.n + n] = b_trans ? code(b_op, f.b_fmt, n, k) : code(b_op, f.b_fmt, k, n);
+    std::vector<uint32_t> c(size_t(f.m) * f.n, 0);
+    uint8_t kind;
+    if (fp) {
+      FpGemm gemm{f.a_fmt, f.b_fmt, f.m, f.n, f.k, std::move(a), std::move(b), {}, {}};
+      auto gather_scales = [&](uint64_t addr, uint64_t bytes, std::vector<uint8_t>& scales) {
+        scales.assign(spad.begin() + addr, spad.begin() + addr + bytes);
+        for (uint64_t i = 0; i < bytes; i++) undefined |= spad_undefined[addr + i] != 0;
+      };
+      if (f.flags & kFlagAScaled)
+        gather_scales(f.a_scale_addr, uint64_t(f.m) * gemm.blocks(), gemm.a_scale);
+      if (f.flags & kFlagBScaled)
+        gather_scales(f.b_scale_addr, uint64_t(f.n) * gemm.blocks(), gemm.b_scale);
+      std::FILE* log = fp_log_path.empty() ? nullptr : std::fopen(fp_log_path.c_str(), "a");
+      c = fp_gemm(gemm, log);
+      if (log) std::fclose(log);
+      kind = kKindFp32;
+    } else {
+      bool a_signed = f.a_fmt == kFmtInt8;
+      bool b_signed = f.b_fmt == kFmtInt8;
+      for (uint32_t m = 0; m < f.m; m++) {
+        uint32_t* c_row = &c[size_t(m) * f.n];
+        for (uint32_t k = 0; k < f.k; k++) {
+          uint8_t raw_a = a[size_t(m) * f.k + k];
+          int32_t a_value = a_signed ? int32_t(int8_t(raw_a)) : int32_t(raw_a);
+          if (a_value == 0) continue;
+          const uint8_t* b_row = &b[size_t(k) * f.n];
+          for (uint32_t n = 0; n < f.n; n++) {
+            int32_t b_value = b_signed ? int32_t(int8_t(b_row[n])) : int32_t(b_row[n]);
+            c_row[n] += uint32_t(a_value * b_value);
+          }
+        }
+      }
+      kind = a_signed || b_signed ? kKindInt32 : kKindUint32;
+    }
+    write_matmul_c(bytes, c, kind, undefined, c_op.start(batch), c_op.memory,
+                   track ? &written : nullptr);
+  }
+
+  // staged operands leave the staging region undefined
+  if (f.flags & kFlagsMem)
+    std::fill_n(spad_undefined.begin() + f.staging_addr, f.staging_bytes, 1);
 
   // one valid row per M row, pass and N tile
   matmuls++;
@@ -698,7 +813,8 @@ void Model::exec_matmul(const uint8_t* bytes) {
   uint64_t n_tile = fp && f.a_fmt != kFmtE2m1 && cfg.build == 1 ? 8 : cfg.cols;
   uint64_t passes = (f.k + k_per_pass - 1) / k_per_pass;
   uint64_t n_tiles = (f.n + n_tile - 1) / n_tile;
-  active_rows += uint64_t(f.m) * passes * n_tiles;
+  active_rows += uint64_t(f.batch) * f.m * passes * n_tiles;
+  return true;
 }
 
 void Model::mark_destination_undefined(const uint8_t* bytes) {
@@ -719,18 +835,22 @@ void Model::mark_destination_undefined(const uint8_t* bytes) {
     }
   } else if (opcode == kOpMatmul) {
     MatmulFields f = matmul_fields(bytes);
-    uint32_t row = f.n * kOutBytes[f.out_fmt < 6 ? f.out_fmt : 0];
-    if (f.flags & 0x04) {
-      for (uint32_t m = 0; m < f.m; m++)
-        mem_undefined.fill(f.c_addr + uint64_t(m) * f.c_stride, 1, row);
-      return;
+    const Operand c_op = matmul_operands(f)[2];
+    for (uint32_t batch = 0; batch < f.batch; batch++) {
+      for (uint32_t m = 0; m < f.m; m++) {
+        uint64_t dst = c_op.row(batch, m);
+        if (c_op.memory) {
+          mem_undefined.fill(dst, 1, c_op.row_bytes);
+          continue;
+        }
+        // a C range outside the scratchpad can only be a RANGE failure, which writes nothing
+        if (dst + c_op.row_bytes > cfg.spad_bytes) break;
+        std::fill_n(spad_undefined.begin() + dst, c_op.row_bytes, 1);
+      }
     }
-    // a C range outside the scratchpad can only be a RANGE failure, which writes nothing
-    for (uint32_t m = 0; m < f.m; m++) {
-      uint64_t dst = f.c_addr + uint64_t(m) * f.c_stride;
-      if (dst + row > cfg.spad_bytes) break;
-      std::fill_n(spad_undefined.begin() + dst, row, 1);
-    }
+    uint64_t staging_end = std::min<uint64_t>(f.staging_addr + f.staging_bytes, cfg.spad_bytes);
+    if ((f.flags & kFlagsMem) && f.staging_addr < staging_end)
+      std::fill(spad_undefined.begin() + f.staging_addr, spad_undefined.begin() + staging_end, 1);
   } else if (opcode == kOpPost) {
     mark_post_undefined(bytes);
   } else if (opcode == kOpSignal && (bytes[1] & 1)) {

@@ -152,6 +152,9 @@ class Model {
   // output conversion, channel vectors, special functions and post-process as specified for the
   // finished design; when false they fail with FIELD as the design is built now
   bool conversion_built = true;
+  // operands in memory, batches and transposed operands as specified for the finished design;
+  // when false such matmuls fail with FIELD as the design is built now
+  bool full_matmul = false;
 
  private:
   bool error_hit(uint64_t addr, uint64_t bytes, uint8_t id, uint8_t* resp) const;
@@ -161,9 +164,9 @@ class Model {
   uint8_t check_sync(const uint8_t* bytes) const;
   bool exec_load(const uint8_t* bytes, uint8_t* cause);
   bool exec_store(const uint8_t* bytes, uint8_t* cause);
-  void exec_matmul(const uint8_t* bytes);
+  bool exec_matmul(const uint8_t* bytes, uint8_t* cause);
   void write_matmul_c(const uint8_t* bytes, const std::vector<uint32_t>& acc, uint8_t kind,
-                      bool undefined);
+                      bool undefined, uint64_t c_base, bool to_memory, SparseMem* written);
   void mark_destination_undefined(const uint8_t* bytes);
   uint8_t check_matmul_output(const uint8_t* bytes, bool range) const;
   uint8_t check_post(const uint8_t* bytes) const;

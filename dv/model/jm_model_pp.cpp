@@ -112,10 +112,9 @@ uint8_t Model::check_matmul_output(const uint8_t* bytes, bool range) const {
 }
 
 void Model::write_matmul_c(const uint8_t* bytes, const std::vector<uint32_t>& acc, uint8_t kind,
-                           bool undefined) {
+                           bool undefined, uint64_t c_addr, bool to_memory, SparseMem* written) {
   uint32_t m_count = uint32_t(field(bytes, 8, 2)) + 1;
   uint32_t n_count = uint32_t(field(bytes, 10, 2)) + 1;
-  uint64_t c_addr = field(bytes, 28, 6);
   uint32_t c_stride = uint32_t(field(bytes, 40, 3));
   OutputStep step;
   step.out_fmt = bytes[5] & 0xF;
@@ -141,8 +140,19 @@ void Model::write_matmul_c(const uint8_t* bytes, const std::vector<uint32_t>& ac
                                  " has no model");
       uint64_t addr = c_addr + uint64_t(m) * c_stride + uint64_t(size) * n;
       for (uint32_t i = 0; i < size; i++) {
-        spad[addr + i] = uint8_t(value >> (8 * i));
-        spad_undefined[addr + i] = undefined;
+        // a byte written twice by one command keeps whichever write landed last
+        bool twice = false;
+        if (written) {
+          twice = written->read8(addr + i);
+          written->write8(addr + i, 1);
+        }
+        if (to_memory) {
+          mem.write8(addr + i, uint8_t(value >> (8 * i)));
+          mem_undefined.write8(addr + i, undefined || twice);
+        } else {
+          spad[addr + i] = uint8_t(value >> (8 * i));
+          spad_undefined[addr + i] = undefined || twice;
+        }
       }
     }
   }

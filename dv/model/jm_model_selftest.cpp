@@ -150,6 +150,192 @@ void error_check() {
   expect(model.reg_write(jm::reg::kRingSize, 16) == jm::kOkay, "ring size 16 refused");
 }
 
+struct Matrix {
+  uint32_t rows;
+  uint32_t cols;
+  std::vector<uint8_t> codes;
+};
+
+// stored form of a logical matrix, transposed or not, E2M1 packed two a byte along the stored row
+std::vector<uint8_t> stored(const Matrix& x, bool trans, bool packed, uint32_t stride) {
+  uint32_t rows = trans ? x.cols : x.rows;
+  uint32_t cols = trans ? x.rows : x.cols;
+  std::vector<uint8_t> bytes(uint64_t(rows) * stride, 0);
+  for (uint32_t r = 0; r < rows; r++)
+    for (uint32_t c = 0; c < cols; c++) {
+      uint8_t code = trans ? x.codes[uint64_t(c) * x.cols + r] : x.codes[uint64_t(r) * x.cols + c];
+      if (packed)
+        bytes[uint64_t(r) * stride + c / 2] |= uint8_t((code & 0xF) << (c & 1 ? 4 : 0));
+      else
+        bytes[uint64_t(r) * stride + c] = code;
+    }
+  return bytes;
+}
+
+void place(jm::Model& model, bool memory, uint64_t addr, const std::vector<uint8_t>& bytes) {
+  if (memory) {
+    model.mem.write(addr, bytes.data(), bytes.size());
+    return;
+  }
+  for (uint64_t i = 0; i < bytes.size(); i++) {
+    model.spad[addr + i] = bytes[i];
+    model.spad_undefined[addr + i] = 0;
+  }
+}
+
+// every placement, transpose and batch against plain scratchpad matmuls of the same operands
+void placement_check(int build, std::mt19937_64& rng) {
+  const uint8_t pairs[5][2] = {{0, 1}, {1, 1}, {2, 3}, {3, 2}, {4, 4}};
+  for (int iter = 0; iter < 40; iter++) {
+    jm::Model plain(jm::BuildCfg::make(build));
+    jm::Model full(jm::BuildCfg::make(build));
+    full.full_matmul = true;
+    setup(plain);
+    setup(full);
+    Ring plain_ring{plain};
+    Ring full_ring{full};
+    uint32_t line = plain.cfg.line_bytes;
+    auto up = [&](uint64_t value) { return uint32_t((value + line - 1) / line * line); };
+
+    uint8_t a_fmt = pairs[iter % 5][0], b_fmt = pairs[iter % 5][1];
+    bool fp = a_fmt >= 2;
+    bool packed = a_fmt == 4;
+    uint32_t m = 1 + rng() % 40, n = 1 + rng() % 40, k = 1 + rng() % 80, batch = 1 + rng() % 3;
+    uint8_t flags = uint8_t(iter < 8 ? iter : rng() % 32);
+    if (fp) flags |= uint8_t((rng() % 4) << 5);
+    bool a_trans = flags & 0x08, b_trans = flags & 0x10;
+    uint32_t blocks = (k + 31) / 32;
+    uint32_t c_row = 4 * n;
+
+    std::vector<Matrix> a_list, b_list;
+    for (uint32_t i = 0; i < batch; i++) {
+      Matrix a{m, k, std::vector<uint8_t>(uint64_t(m) * k)};
+      Matrix b{k, n, std::vector<uint8_t>(uint64_t(k) * n)};
+      for (auto& code : a.codes) code = uint8_t(packed ? rng() % 16 : rng());
+      for (auto& code : b.codes) code = uint8_t(packed ? rng() % 16 : rng());
+      a_list.push_back(a);
+      b_list.push_back(b);
+    }
+    std::vector<uint8_t> a_scales(uint64_t(m) * blocks), b_scales(uint64_t(n) * blocks);
+    for (auto& scale : a_scales) scale = uint8_t(120 + rng() % 14);
+    for (auto& scale : b_scales) scale = uint8_t(120 + rng() % 14);
+
+    // plain layout: A, B, C, scales in the scratchpad
+    uint32_t pa_stride = up(packed ? (k + 1) / 2 : k), pb_stride = up(packed ? (n + 1) / 2 : n);
+    uint32_t pc_stride = up(c_row);
+    uint32_t pa = 0, pb = pa + m * pa_stride, pc = pb + k * pb_stride;
+    uint32_t pa_scale = pc + m * pc_stride, pb_scale = pa_scale + up(m * blocks);
+
+    // full layout: operands in the scratchpad low, memory at 0x40000000, staging at the top
+    uint32_t a_rows = a_trans ? k : m, a_cols = a_trans ? m : k;
+    uint32_t b_rows = b_trans ? n : k, b_cols = b_trans ? k : n;
+    uint32_t a_stride = up(packed ? (a_cols + 1) / 2 : a_cols) + line * (rng() % 2);
+    uint32_t b_stride = up(packed ? (b_cols + 1) / 2 : b_cols);
+    uint32_t c_stride = up(c_row) + line * (rng() % 2);
+    uint32_t a_batch = (a_rows * a_stride + 63) / 64 + rng() % 2;
+    uint32_t b_batch = (b_rows * b_stride + 63) / 64;
+    uint32_t c_batch = (m * c_stride + 63) / 64 + 1;
+    uint64_t spad_next = 0;
+    auto take = [&](bool memory, uint64_t mem_addr, uint64_t bytes) {
+      if (memory) return mem_addr + rng() % 64;
+      uint64_t addr = spad_next;
+      spad_next = up(spad_next + bytes);
+      return addr;
+    };
+    uint64_t fa = take(flags & 1, 0x40000000, 64ull * a_batch * batch);
+    uint64_t fb = take(flags & 2, 0x48000000, 64ull * b_batch * batch);
+    uint64_t fc = take(flags & 4, 0x50000000, 64ull * c_batch * batch);
+    uint64_t fa_scale = take(false, 0, m * blocks);
+    uint64_t fb_scale = take(false, 0, n * blocks);
+    uint32_t staging_kib = 16;
+    uint32_t staging_units = (full.cfg.spad_bytes - staging_kib * 1024) / 64;
+
+    place(plain, false, pa_scale, a_scales);
+    place(plain, false, pb_scale, b_scales);
+    place(full, false, fa_scale, a_scales);
+    place(full, false, fb_scale, b_scales);
+    for (uint32_t i = 0; i < batch; i++) {
+      place(full, flags & 1, fa + 64ull * a_batch * i, stored(a_list[i], a_trans, packed, a_stride));
+      place(full, flags & 2, fb + 64ull * b_batch * i, stored(b_list[i], b_trans, packed, b_stride));
+    }
+
+    uint8_t cmd[64] = {};
+    cmd[0] = jm::kOpMatmul;
+    cmd[1] = flags;
+    cmd[4] = uint8_t(a_fmt | b_fmt << 4);
+    cmd[5] = fp ? 1 : 0;
+    put(cmd, 8, m - 1, 2);
+    put(cmd, 10, n - 1, 2);
+    put(cmd, 12, k - 1, 2);
+    put(cmd, 14, batch - 1, 2);
+    put(cmd, 16, fa, 6);
+    put(cmd, 22, fb, 6);
+    put(cmd, 28, fc, 6);
+    put(cmd, 34, a_stride, 3);
+    put(cmd, 37, b_stride, 3);
+    put(cmd, 40, c_stride, 3);
+    put(cmd, 43, a_batch, 3);
+    put(cmd, 46, b_batch, 3);
+    put(cmd, 49, c_batch, 3);
+    put(cmd, 52, fa_scale, 3);
+    put(cmd, 55, fb_scale, 3);
+    put(cmd, 61, staging_units | staging_kib << 14, 3);
+    full_ring.push(cmd);
+    full.run();
+    if (full.halted() || full.records.size() != 1 || full.records[0].status != jm::kDone) {
+      expect(false, "full matmul did not retire DONE");
+      return;
+    }
+
+    for (uint32_t i = 0; i < batch; i++) {
+      place(plain, false, pa, stored(a_list[i], false, packed, pa_stride));
+      place(plain, false, pb, stored(b_list[i], false, packed, pb_stride));
+      uint8_t ref[64] = {};
+      ref[0] = jm::kOpMatmul;
+      ref[1] = flags & 0x60;
+      ref[4] = cmd[4];
+      ref[5] = cmd[5];
+      std::copy(cmd + 8, cmd + 14, ref + 8);
+      put(ref, 16, pa, 6);
+      put(ref, 22, pb, 6);
+      put(ref, 28, pc, 6);
+      put(ref, 34, pa_stride, 3);
+      put(ref, 37, pb_stride, 3);
+      put(ref, 40, pc_stride, 3);
+      put(ref, 52, pa_scale, 3);
+      put(ref, 55, pb_scale, 3);
+      plain_ring.push(ref);
+      plain.run();
+      expect(!plain.halted(), "plain matmul failed");
+      for (uint32_t row = 0; row < m; row++)
+        for (uint32_t byte = 0; byte < c_row; byte++) {
+          uint8_t want = plain.spad[pc + row * pc_stride + byte];
+          uint64_t addr = fc + 64ull * c_batch * i + uint64_t(row) * c_stride + byte;
+          uint8_t got = (flags & 4) ? full.mem.read8(addr) : full.spad[addr];
+          bool undefined = (flags & 4) ? full.mem_undefined.read8(addr) : full.spad_undefined[addr];
+          if (got != want || undefined) {
+            std::printf("model self-test: flags 0x%02x formats %u,%u M=%u N=%u K=%u batch %u of %u\n",
+                        flags, a_fmt, b_fmt, m, n, k, i, batch);
+            expect(false, "placed, transposed or batched matmul differs from the plain one");
+            return;
+          }
+        }
+    }
+    expect(!(flags & 7) || full.spad_undefined[uint64_t(staging_units) * 64],
+           "staging region defined after a matmul with operands in memory");
+  }
+
+  // as built, the same command fails with FIELD
+  jm::Model built(jm::BuildCfg::make(build));
+  setup(built);
+  Ring ring{built};
+  uint8_t cmd[64] = {jm::kOpMatmul, 0x08};
+  ring.push(cmd);
+  built.run();
+  expect(built.halted() && built.records[0].cause == jm::kCauseField,
+         "transposed matmul accepted without full_matmul");
+}
+
 }  // namespace
 
 int main() {
@@ -157,6 +343,8 @@ int main() {
   gemm_check(0, rng);
   gemm_check(1, rng);
   dma_check(rng);
+  placement_check(0, rng);
+  placement_check(1, rng);
   error_check();
   std::printf("%s model self-test seed=7\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;

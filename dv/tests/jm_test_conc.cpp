@@ -1,0 +1,473 @@
+#include <algorithm>
+
+#include "jm_model_fp.h"
+#include "jm_test_mm.h"
+#include "jm_test_pp.h"
+
+namespace jm {
+
+namespace {
+
+// steer the model through the records the design wrote, where timing decides the outcome
+void follow(Tb& tb, uint32_t first, uint32_t count) {
+  auto records = tb.dut_records(first, count);
+  for (uint32_t i = 0; i < count; i++) {
+    const Record& record = records[i];
+    uint32_t slot = (first + i) % tb.slots;
+    if (tb.model.head() != slot) break;
+    tb.check(record.slot == slot, "record at slot " + std::to_string(slot) + " names slot " +
+                                      std::to_string(record.slot));
+    if (record.status == kDone) {
+      tb.model.set_retire_limit(1);
+      tb.model.run();
+      tb.model.set_retire_limit(-1);
+    } else if (record.status == kAborted) {
+      tb.model.abort();
+      break;
+    } else {
+      tb.check(false, "record at slot " + std::to_string(slot) + " is " +
+                          status_name(record.status) + " during an abort");
+      break;
+    }
+  }
+}
+
+void clear_error(Tb& tb) {
+  tb.write_reg(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlClearError);
+  tb.write_reg(reg::kIntStatus, 0x3FF);
+}
+
+void slow_loads(Tb& tb) {
+  tb.axi.cfg.max_latency = 120;
+  tb.axi.cfg.arready_rate = 0.3;
+  tb.axi.cfg.rvalid_rate = 0.15;
+  tb.axi.cfg.awready_rate = 1.0;
+  tb.axi.cfg.wready_rate = 1.0;
+  tb.axi.cfg.bvalid_rate = 1.0;
+}
+
+std::vector<Cmd> operator+(std::vector<Cmd> left, const std::vector<Cmd>& right) {
+  left.insert(left.end(), right.begin(), right.end());
+  return left;
+}
+
+// a load of fresh data over the range an earlier load of the plan filled
+Cmd reload(MmSpace& space, const Cmd& load) {
+  uint32_t bytes = uint32_t(cmd_field(load, 4, 4));
+  uint64_t source = space.mem_take(bytes);
+  space.tb.mem_random(source, bytes);
+  return cmd_load_row(space.tag++, source, uint32_t(cmd_field(load, 16, 4)), bytes);
+}
+
+Cmd store_again(MmSpace& space, const MmPlan& plan) {
+  return cmd_store_row(space.tag++, space.dest_take(plan.c_bytes), uint32_t(plan.args.c_addr),
+                       uint32_t(plan.c_bytes));
+}
+
+Cmd rerun(MmSpace& space, const MmPlan& plan) { return cmd_matmul(space.tag++, plan.args); }
+
+// an FP32 post-process of the plan's INT32 or FP32 C into fresh scratchpad, stored to memory
+std::vector<Cmd> post_of(MmSpace& space, const MmPlan& plan, uint8_t flags, uint64_t* work) {
+  PostArgs post;
+  post.flags = flags;
+  post.in_fmt = (plan.args.output & 0xF) == kOutInt32 ? kKindInt32 : kKindFp32;
+  post.out_fmt = kOutFp32;
+  post.rows = plan.args.m;
+  post.cols = plan.args.n;
+  post.src = uint32_t(plan.args.c_addr);
+  post.src_stride = plan.args.c_stride;
+  post.dst_stride = plan.args.c_stride;
+  post.dst = space.spad_take(post.rows * post.dst_stride);
+  post.red = space.spad_take(4 * post.rows);
+  *work += uint64_t(post.rows) * post.cols;
+  return {cmd_post_full(space.tag++, post),
+          cmd_store_row(space.tag++, space.dest_take(post.rows * post.dst_stride), post.dst,
+                        post.rows * post.dst_stride)};
+}
+
+}  // namespace
+
+// review case DR-1: the store of RC must wait for the drain of the matmul, and a load after the
+// matmul must not overwrite its resident A panel early
+JM_TEST(dr1_slow_loads) {
+  start_engine(tb);
+  slow_loads(tb);
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  for (int round = 0; round < 3; round++) {
+    space.rewind();
+    MmShape shape = mm_shape(0, uint8_t(round & 1), 0, 2 * r + 3, 3 * c + 1, 2 * r + round);
+    if (round == 2) shape = mm_shape(kMmBScaled, kFmtE4m3, kFmtE5m2, 3 * r, 2 * c + 1, 3 * r);
+    MmPlan plan = space.plan(shape);
+    std::vector<Cmd> ring = mm_ring(plan);
+    ring.push_back(reload(space, plan.loads[0]));
+    ring.push_back(rerun(space, plan));
+    ring.push_back(store_again(space, plan));
+    mm_run(tb, ring, 2 * plan.work + 4000);
+  }
+}
+
+// review case DR-2: B streams from memory while A stays resident, then a load overwrites A and
+// a post-process reads C
+JM_TEST(dr2_b_mem_resident_a) {
+  start_engine(tb);
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  for (uint8_t a_fmt : {kFmtInt8, kFmtE4m3}) {
+    space.rewind();
+    MmPlan plan = space.plan(mm_shape(kMmBMem, a_fmt, a_fmt, 4 * r, 3 * c, 4 * r + 1));
+    uint64_t work = 2 * plan.work;
+    std::vector<Cmd> ring = plan.loads;
+    ring.push_back(plan.matmul);
+    ring.push_back(reload(space, plan.loads[0]));
+    ring = ring + post_of(space, plan, kPostRowMax, &work);
+    ring.push_back(rerun(space, plan));
+    ring = ring + plan.stores;
+    mm_run(tb, ring, work);
+  }
+}
+
+// review case DR-9: transposed GEMMs while loads and post-processes compete for the scratchpad
+JM_TEST(dr9_trans_contention) {
+  start_engine(tb);
+  tb.axi.cfg.max_latency = 10;
+  tb.axi.cfg.rvalid_rate = 1.0;
+  tb.axi.cfg.arready_rate = 1.0;
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  const uint8_t formats[][2] = {{kFmtInt8, kFmtUint8}, {kFmtE4m3, kFmtE5m2}, {kFmtE2m1, kFmtE2m1}};
+  for (const auto& format : formats) {
+    for (uint8_t trans : {kMmATrans, kMmBTrans, uint8_t(kMmATrans | kMmBTrans)}) {
+      space.rewind();
+      uint64_t work = 0;
+      MmPlan first = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, 2 * r, c, 2 * r));
+      MmPlan gemm = space.plan(mm_shape(trans, format[0], format[1], 4 * r + 1, 2 * c, 3 * r + 5));
+      work += first.work + gemm.work;
+      std::vector<Cmd> ring = mm_ring(first) + gemm.loads;
+      ring.push_back(gemm.matmul);
+
+      // contending traffic beside the matmul
+      for (int i = 0; i < 4; i++) {
+        uint32_t bytes = 4096;
+        uint64_t source = space.mem_take(bytes);
+        tb.mem_random(source, bytes);
+        ring.push_back(cmd_load_row(space.tag++, source, space.spad_take(bytes), bytes));
+        work += bytes / tb.cfg.bus_bytes;
+      }
+      ring = ring + post_of(space, first, 0, &work) + post_of(space, first, kPostRowSum, &work);
+      ring = ring + gemm.stores;
+      mm_run(tb, ring, work);
+    }
+  }
+}
+
+// review case DR-14: an error in a younger load must not stop an older matmul with A and C in
+// memory
+JM_TEST(dr14_mem_matmul_younger_error) {
+  start_engine(tb);
+  tb.add_error(kErrorBase + 0x2000, kErrorBase + 0x3000, kIdDmaRead, kSlverr);
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  MmPlan plan = space.plan(mm_shape(kMmAMem | kMmCMem, kFmtInt8, kFmtInt8, 512, tb.cfg.cols, 4 * r));
+  std::vector<Cmd> ring = plan.loads;
+  ring.push_back(plan.matmul);
+  uint32_t free_spad = space.spad_take(0x4000);
+  tb.mem_random(kErrorBase, 0x2000);
+  ring.push_back(cmd_load_row(space.tag++, kErrorBase, free_spad, 0x4000));
+  ring.push_back(cmd_signal(space.tag++, 3, 1));
+  mm_run(tb, ring, plan.work + 1000);
+  uint16_t matmul_tag = uint16_t(cmd_field(plan.matmul, 2, 2));
+  bool matmul_done = false;
+  for (const Record& record : tb.model.records)
+    matmul_done |= record.tag == matmul_tag && record.status == kDone;
+  tb.check(matmul_done && tb.model.halted(), "the model did not finish the matmul and fail the load");
+}
+
+namespace {
+
+// review case DR-3: a load fails while a younger matmul waits on its range
+void load_error_waiter(Tb& tb, uint8_t flags) {
+  start_engine(tb);
+  tb.axi.cfg.max_latency = 60;
+  uint32_t burst = 1024;
+  tb.add_error(kErrorBase + 5 * burst, kErrorBase + 6 * burst, kIdDmaRead, kSlverr);
+  tb.add_error(kErrorBase + 0x10000 + 5 * burst, kErrorBase + 0x10000 + 6 * burst, kIdDmaRead,
+               kDecerr);
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  for (int round = 0; round < 2; round++) {
+    space.rewind();
+    MmPlan plan = space.plan(mm_shape(flags, kFmtInt8, kFmtUint8, 8 * r, c, 8 * r));
+    uint32_t a_bytes = uint32_t(cmd_field(plan.loads[0], 4, 4));
+    uint64_t bad_source = kErrorBase + 0x10000 * round;
+    tb.mem_random(bad_source, a_bytes);
+    std::vector<Cmd> ring = plan.loads;
+    ring[0] = cmd_load_row(space.tag++, bad_source, uint32_t(plan.args.a_addr), a_bytes);
+    ring.push_back(plan.matmul);
+    ring = ring + plan.stores;
+    ring.push_back(cmd_signal(space.tag++, 5, 1));
+    ring.push_back(cmd_interrupt(space.tag++, 2));
+    mm_run(tb, ring, plan.work);
+    tb.check(tb.model.halted(), "the model did not fail the load");
+    clear_error(tb);
+    mm_run(tb, mm_ring(plan), plan.work);
+  }
+}
+
+}  // namespace
+
+JM_TEST(dr3_load_error_waiter) { load_error_waiter(tb, 0); }
+JM_TEST(dr3_load_error_mem_waiter) { load_error_waiter(tb, kMmBMem | kMmCMem); }
+
+// error responses on a matmul's operand prefetch with other commands in flight
+JM_TEST(err_mm_prefetch) {
+  start_engine(tb);
+  tb.add_error(kErrorBase, kErrorBase + 0x10000, kIdDmaRead, kSlverr);
+  tb.add_error(kErrorBase + 0x10000, kErrorBase + 0x20000, kIdDmaRead, kDecerr);
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  for (int round = 0; round < 4; round++) {
+    space.rewind();
+    MmPlan older = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, 2 * r, c, r));
+    uint8_t flags = round < 2 ? kMmAMem : uint8_t(kMmBMem | kMmBTrans);
+    MmPlan bad = space.plan(mm_shape(flags, kFmtE4m3, kFmtE4m3, 3 * r, c + 3, 4 * r));
+    MatmulArgs args = bad.args;
+    uint64_t page = kErrorBase + 0x10000 * (round & 1) + 0x8000;
+    if (round < 2)
+      args.a_addr = page - 3 * args.a_stride;
+    else
+      args.b_addr = page - 2 * args.b_stride;
+    tb.mem_random(page - 0x1000, 0x8000);
+    std::vector<Cmd> ring = older.loads;
+    ring.push_back(older.matmul);
+    ring.push_back(cmd_matmul(space.tag++, args));
+    ring = ring + older.stores;
+    ring.push_back(reload(space, older.loads[0]));
+    mm_run(tb, ring, older.work + bad.work);
+    tb.check(tb.model.halted(), "the model did not fail the matmul");
+    clear_error(tb);
+  }
+}
+
+// error responses on a matmul's C store to memory with other commands in flight
+JM_TEST(err_mm_c_store) {
+  start_engine(tb);
+  tb.add_error(kErrorBase, kErrorBase + 0x10000, kIdDmaWrite, kSlverr);
+  tb.add_error(kErrorBase + 0x10000, kErrorBase + 0x20000, kIdDmaWrite, kDecerr);
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  for (int round = 0; round < 2; round++) {
+    space.rewind();
+    MmPlan older = space.plan(mm_shape(kMmAMem, kFmtUint8, kFmtInt8, 2 * r, c, 2 * r));
+    MmPlan bad = space.plan(mm_shape(kMmCMem | kMmATrans, kFmtInt8, kFmtInt8, 3 * r, c, 2 * r));
+    MatmulArgs args = bad.args;
+    args.c_addr = kErrorBase + 0x10000 * round + 0x8000 - 4 * args.c_stride;
+    std::vector<Cmd> ring = older.loads + bad.loads;
+    ring.push_back(older.matmul);
+    ring.push_back(cmd_matmul(space.tag++, args));
+    ring = ring + older.stores;
+    ring.push_back(reload(space, bad.loads[0]));
+    mm_run(tb, ring, older.work + bad.work);
+    tb.check(tb.model.halted(), "the model did not fail the matmul");
+    clear_error(tb);
+  }
+}
+
+// error responses next to post-processes: a store of a post-process result fails while the
+// next post-process runs, and a load fails behind a long post-process
+JM_TEST(err_post_in_flight) {
+  start_engine(tb);
+  tb.add_error(kErrorBase, kErrorBase + 0x1000, kIdDmaWrite, kSlverr);
+  tb.add_error(kErrorBase + 0x1000, kErrorBase + 0x2000, kIdDmaRead, kDecerr);
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  for (int round = 0; round < 2; round++) {
+    space.rewind();
+    uint64_t work = 0;
+    MmPlan plan = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, 8 * r, 2 * c, r));
+    work += plan.work;
+    std::vector<Cmd> first = post_of(space, plan, kPostRowMax, &work);
+    std::vector<Cmd> second = post_of(space, plan, kPostRowSum, &work);
+    std::vector<Cmd> ring = mm_ring(plan);
+    ring.push_back(first[0]);
+    if (round == 0) {
+      Cmd bad = first[1];
+      bad.put(8, kErrorBase + 0x40, 8);
+      ring.push_back(bad);
+      ring.push_back(second[0]);
+      ring.push_back(second[1]);
+    } else {
+      ring.push_back(second[0]);
+      tb.mem_random(kErrorBase + 0x1000, 0x1000);
+      ring.push_back(cmd_load_row(space.tag++, kErrorBase + 0x1000, space.spad_take(0x800), 0x800));
+      ring.push_back(second[1]);
+    }
+    mm_run(tb, ring, work);
+    tb.check(tb.model.halted(), "the model did not fail the command");
+    clear_error(tb);
+  }
+}
+
+namespace {
+
+// abort a ring at a random point, follow the records, and check that nothing is left in flight
+void abort_ring(Tb& tb, const std::vector<Cmd>& ring, uint32_t delay) {
+  uint32_t first = tb.model.head();
+  tb.model.full_matmul = true;
+  tb.submit(ring);
+  tb.tick(delay);
+  uint32_t reads = tb.axi.outstanding_reads;
+  uint32_t writes = tb.axi.outstanding_writes;
+  tb.axil_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  tb.note("abort after " + std::to_string(delay) + " cycles with " + std::to_string(reads) +
+          " reads and " + std::to_string(writes) + " writes outstanding");
+  tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(40000));
+  follow(tb, first, uint32_t(ring.size()));
+  // an abort that finds the ring already retired still sets its interrupt bit
+  tb.model.abort();
+  tb.compare_with_model();
+  tb.check(tb.axi.outstanding_reads == 0 && tb.axi.outstanding_writes == 0,
+           "bursts outstanding after the abort completed");
+  tb.write_reg(reg::kIntStatus, 0x3FF);
+}
+
+}  // namespace
+
+// abort with loads and a matmul in the scratchpad in flight, then a ring that runs correctly
+JM_TEST(abort_loads_matmul) {
+  start_engine(tb);
+  tb.axi.cfg.max_latency = 100;
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  for (int round = 0; round < 4; round++) {
+    space.rewind();
+    MmPlan plan = space.plan(mm_shape(0, kFmtInt8, kFmtUint8, 6 * r, 2 * c, 4 * r));
+    std::vector<Cmd> ring = mm_ring(plan);
+    for (int i = 0; i < 3; i++) ring.push_back(reload(space, plan.loads[i % 2]));
+    abort_ring(tb, ring, tb.random(100, 6000));
+  }
+  space.rewind();
+  MmPlan plan = space.plan(mm_shape(0, kFmtE5m2, kFmtE4m3, 3 * r, c + 1, 2 * r));
+  mm_run(tb, mm_ring(plan), plan.work);
+}
+
+// abort with bursts outstanding in every engine: loads, stores, operand prefetch, C stores,
+// post-process and record writes
+JM_TEST(abort_every_engine) {
+  start_engine(tb);
+  tb.axi.cfg.max_latency = 150;
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  for (int round = 0; round < 5; round++) {
+    space.rewind();
+    uint64_t work = 0;
+    MmPlan resident = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, 4 * r, c, 2 * r));
+    MmPlan streamed = space.plan(mm_shape(kMmAMem | kMmBMem | kMmCMem | kMmBTrans, kFmtE4m3,
+                                          kFmtE4m3, 6 * r, 2 * c, 4 * r));
+    work += resident.work + streamed.work;
+    std::vector<Cmd> ring = resident.loads;
+    ring.push_back(resident.matmul);
+    ring.push_back(streamed.matmul);
+    ring = ring + post_of(space, resident, kPostRowMax, &work) + resident.stores;
+    ring.push_back(reload(space, resident.loads[1]));
+    ring.push_back(cmd_signal_mem(space.tag++, space.dest_take(64), 0x5EED0000u + round));
+    ring.push_back(cmd_fence(space.tag++));
+    abort_ring(tb, ring, tb.random(200, uint32_t(std::min<uint64_t>(work, 40000))));
+  }
+  space.rewind();
+  MmPlan plan = space.plan(mm_shape(kMmAMem | kMmCMem, kFmtInt8, kFmtInt8, 2 * r, c, 2 * r));
+  mm_run(tb, mm_ring(plan), plan.work);
+}
+
+namespace {
+
+// random rings of every command type, sized so that every command fits below the staging region
+void random_every(Tb& tb, uint32_t commands, bool full) {
+  start_engine(tb, 6);
+  tb.axi.cfg.max_latency = 60;
+  tb.axi.cfg.arready_rate = 0.6;
+  tb.axi.cfg.awready_rate = 0.6;
+  tb.axi.cfg.rvalid_rate = 0.7;
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  const uint8_t formats[][2] = {{kFmtInt8, kFmtInt8}, {kFmtUint8, kFmtInt8}, {kFmtE4m3, kFmtE5m2},
+                                {kFmtE5m2, kFmtE5m2}, {kFmtE2m1, kFmtE2m1}};
+  std::vector<Cmd> ring;
+  uint64_t work = 0;
+  uint32_t sem_total[16] = {};
+  for (uint32_t i = 0; i < commands; i++) {
+    uint32_t kind = tb.random(0, 99);
+    uint16_t tag = uint16_t(tb.rng());
+    if (kind < 35) {
+      const auto& format = formats[tb.random(0, 4)];
+      uint8_t flags = full ? uint8_t(tb.random(0, 31)) : 0;
+      if (is_fp_format(format[0])) flags |= uint8_t(tb.random(0, 3) << 5);
+      MmShape shape = mm_shape(flags, format[0], format[1], tb.random(1, 3 * r), tb.random(1, 2 * c),
+                               tb.random(1, 3 * r));
+      shape.batch = full ? tb.random(1, 3) : 1;
+      if (shape.batch > 1) shape.flags &= uint8_t(~(kMmAScaled | kMmBScaled));
+      shape.shared_a = full && tb.random(0, 3) == 0;
+      shape.unaligned = full && tb.random(0, 1);
+      if (space.spad_next > tb.cfg.spad_bytes / 2) space.rewind();
+      MmPlan plan = space.plan(shape);
+      std::vector<Cmd> part = mm_ring(plan);
+      if (tb.random(0, 2) == 0 && !(flags & kMmCMem) && shape.batch == 1)
+        part = part + post_of(space, plan, uint8_t(tb.random(0, 2)), &work);
+      ring = ring + part;
+      work += plan.work;
+    } else if (kind < 55) {
+      uint32_t bytes = tb.random(1, 3000);
+      uint64_t source = space.mem_take(bytes) + tb.random(0, 63);
+      tb.mem_random(source, bytes);
+      ring.push_back(cmd_load_row(tag, source, space.spad_take(bytes), bytes));
+      work += bytes / tb.cfg.bus_bytes + 8;
+    } else if (kind < 70) {
+      uint32_t bytes = tb.random(1, 3000);
+      uint32_t spad = tb.random(0, space.staging_addr - bytes);
+      ring.push_back(cmd_store_row(tag, space.dest_take(bytes) + tb.random(0, 63), spad, bytes));
+      work += bytes / tb.cfg.bus_bytes + 8;
+    } else if (kind < 78) {
+      ring.push_back(cmd_fence(tag));
+    } else if (kind < 86) {
+      uint8_t sem = uint8_t(tb.random(0, 15));
+      uint32_t value = tb.random(0, 100);
+      sem_total[sem] += value;
+      ring.push_back(cmd_signal(tag, sem, value));
+    } else if (kind < 92) {
+      uint8_t sem = uint8_t(tb.random(0, 15));
+      ring.push_back(cmd_wait(tag, sem, tb.random(0, sem_total[sem])));
+    } else if (kind < 96) {
+      ring.push_back(cmd_signal_mem(tag, space.dest_take(4), uint32_t(tb.rng())));
+    } else {
+      ring.push_back(cmd_interrupt(tag, uint8_t(tb.random(0, 7))));
+    }
+    if (ring.size() >= 40 || i + 1 == commands) {
+      if (full) {
+        mm_run(tb, ring, work + 2000);
+      } else {
+        tb.submit(ring);
+        tb.wait_idle(budget(work + 2000) + 400 * tb.axi.cfg.max_latency);
+      }
+      ring.clear();
+      work = 0;
+    }
+  }
+  tb.compare_with_model();
+}
+
+}  // namespace
+
+JM_TEST(random_ring_every_command) { random_every(tb, tb.options.long_run ? 300 : 60, true); }
+JM_TEST(random_ring_built_commands) { random_every(tb, tb.options.long_run ? 300 : 60, false); }
+
+}  // namespace jm
