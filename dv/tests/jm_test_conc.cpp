@@ -323,6 +323,8 @@ void abort_ring(Tb& tb, const std::vector<Cmd>& ring, uint32_t delay) {
   tb.model.full_matmul = true;
   tb.submit(ring);
   tb.tick(delay);
+  for (int wait = 0; wait < 3000 && tb.axi.outstanding_reads + tb.axi.outstanding_writes == 0; wait++)
+    tb.tick();
   uint32_t reads = tb.axi.outstanding_reads;
   uint32_t writes = tb.axi.outstanding_writes;
   tb.axil_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
