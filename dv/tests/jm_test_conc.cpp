@@ -410,6 +410,7 @@ void random_every(Tb& tb, uint32_t commands, bool full) {
   for (uint32_t i = 0; i < commands; i++) {
     uint32_t kind = tb.random(0, 99);
     uint16_t tag = uint16_t(tb.rng());
+    if (space.spad_next > tb.cfg.spad_bytes / 2) space.rewind();
     if (kind < 35) {
       const auto& format = formats[tb.random(0, 4)];
       uint8_t flags = full ? uint8_t(tb.random(0, 31)) : 0;
@@ -420,7 +421,6 @@ void random_every(Tb& tb, uint32_t commands, bool full) {
       if (shape.batch > 1) shape.flags &= uint8_t(~(kMmAScaled | kMmBScaled));
       shape.shared_a = full && tb.random(0, 3) == 0;
       shape.unaligned = full && tb.random(0, 1);
-      if (space.spad_next > tb.cfg.spad_bytes / 2) space.rewind();
       MmPlan plan = space.plan(shape);
       std::vector<Cmd> part = mm_ring(plan);
       if (tb.random(0, 2) == 0 && !(flags & kMmCMem) && shape.batch == 1)
