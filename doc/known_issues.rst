@@ -305,7 +305,7 @@ Targets
        not built.
    * - 90% on a reduced 256 x 128 x 256 INT8 GEMM with INT32 C, small
        build (not the target)
-     - 96.6% (ACTIVE 32,768 in 33,933 cycles of the matmul alone),
+     - 96.3% (ACTIVE 32,768 in 34,016 cycles of the matmul alone),
        ``make perf PERF_BUILDS=small``.
    * - 2 ULP and 1 ULP special functions
      - Met by the model, which is bit exact to the RTL, with no miss for
