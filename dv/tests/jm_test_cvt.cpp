@@ -433,6 +433,7 @@ JM_TEST(cvt_gemm_u8_sums) { gemm_limits(tb, false, "cvt_gemm_u8"); }
 // whole K fits the scratchpad
 JM_TEST(cvt_dr7_u8_sum) {
   Flow flow(tb);
+  tb.model.full_matmul = true;
   uint32_t line = tb.cfg.line_bytes;
   const uint32_t k = 65536;
   std::vector<uint8_t> ones(k, 255);
@@ -457,11 +458,15 @@ JM_TEST(cvt_dr7_u8_sum) {
     flow.add(cmd_matmul(flow.tag(), c), k / tb.cfg.rows * 24);
     flow.store(uint32_t(c.c_addr), out_bytes(out_fmt));
   }
+  // the model must read the sum as unsigned before the design is compared with it
+  Model expected = flow.preview();
+  uint32_t int8 = expected.mem.read8(kDestBase);
+  uint32_t fp32 = expected.mem.read32(kDestBase + 4096);
+  uint32_t raw = expected.mem.read32(kDestBase + 8192);
+  tb.check(raw == 0xFE010000, "model sum is " + hex(raw) + ", expected 0xfe010000");
+  tb.check(int8 == 0x7F, "model INT8 of 0xFE010000 is " + hex(int8) + ", expected 0x7f");
+  tb.check(fp32 == 0x4F7E0100, "model FP32 of 0xFE010000 is " + hex(fp32) + ", expected 0x4f7e0100");
   flow.run();
-  uint32_t int8 = tb.axi.mem.read8(kDestBase);
-  uint32_t fp32 = tb.axi.mem.read32(kDestBase + 4096);
-  tb.check(int8 == 0x7F, "saturating INT8 of 0xFE010000 is " + hex(int8) + ", expected 0x7f");
-  tb.check(fp32 == 0x4F7E0100, "FP32 of 0xFE010000 is " + hex(fp32) + ", expected 0x4f7e0100");
 }
 
 }  // namespace jm
