@@ -107,7 +107,7 @@ A waiting command must hold no engine. The queues dispatch in ring order and loo
 Verification
 ------------
 
-``make test-sb`` runs ``tb_sb`` in two configurations, three seeds each. The testbench plays the command processor: it registers random commands of up to five ranges in ring order (one in sixteen without a range), dispatches the head of two queues when granted, releases regions early, retires in ring order, registers tile ranges for the oldest command, flushes the commands younger than a random one and aborts. The reference ``jm_sb_shadow`` keeps the ranges per command and region and computes the hazards from the ordering rules. Every grant is compared with it each cycle, a watchdog fails a run in which no command retires for 4,000 cycles, and the run fails if a traffic class (each hazard kind blocking a command, decode stall, flush, abort, tile range, early release) never occurs. ``jm_sb_chk`` is bound to ``jm_sb`` and asserts the same rules as concurrent properties.
+``make test-sb`` runs ``tb_sb`` in two configurations, three seeds each. The testbench plays the command processor: it registers random commands of up to five ranges in ring order (one in sixteen without a range), dispatches the head of two queues when granted, releases regions early, retires in ring order, registers tile ranges for the oldest command, flushes the commands younger than a random one and aborts. The reference ``jm_sb_shadow`` keeps the ranges per command and region and computes the hazards from the ordering rules. Every grant is compared with it each cycle, a watchdog fails a run in which no command retires for 4,000 cycles, the table must be idle and empty after a final drain, and the run fails if a traffic class (each hazard kind blocking a command, decode stall, flush, abort, tile range, early release) never occurs. ``jm_sb_chk`` is bound to ``jm_sb`` and asserts the same rules as concurrent properties.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +128,7 @@ Verification
      - 20
      - 1 to 300,000 bytes
 
-``make formal-sb`` runs SymbiYosys on ``jm_sb_formal`` with 3 entries, 1 reserved, 2 command ids, 2 regions and 2-bit addresses. The harness assumes ring-order registration and leaves releases and flushes free. It watches one range of an older command and one overlapping range of a younger command of a conflicting kind, each chosen by a free input.
+``make formal-sb`` runs SymbiYosys on ``jm_sb_formal`` with 3 entries (2 for the stall task, so that a command of two ranges needs the reserved entry), 1 reserved, 2 command ids, 2 regions and 2-bit addresses. The harness assumes ring-order registration and leaves releases and flushes free. It watches one range of an older command and one overlapping range of a younger command of a conflicting kind, each chosen by a free input.
 
 .. list-table::
    :header-rows: 1
@@ -143,10 +143,12 @@ Verification
      - a grant names a live, completely registered command and holds until its release, and the oldest complete command is granted within 2 cycles while the table has room outside the reserved entries
      - complete proof (abc pdr)
    * - stall
-     - registration is refused only when more than ENTRIES - RESERVED ranges are held
+     - registration is refused only when more than ENTRIES - RESERVED ranges are held, and only when the table is full while the oldest command registers alone
      - complete proof (abc pdr)
    * - cover
      - both conflict kinds and a decode stall are reached
      - reached (smtbmc yices)
 
 The ordering task is bounded because abc pdr did not finish on it within four minutes and k-induction of depth 16 fails its induction step, since the harness states no invariant that ties the watched ranges to the table. Depth 16 covers filling the table, releasing every entry and reusing both ids.
+
+Rows 41 to 46 of ``dv/mutants/table.csv`` are drawn from ``jm_sb``, and ``make mutants`` expects ``make test-sb`` to kill each of them.

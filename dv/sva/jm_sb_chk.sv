@@ -40,7 +40,6 @@ module jm_sb_chk #(
   // grant latency from the last accepted range or the last release
   localparam int unsigned GRANT_LATENCY = 2;
 
-  logic [IDS-1:0] live;
   logic [IDS-1:0] complete;
   logic [IDS-1:0] raw;
   logic [IDS-1:0] war;
@@ -73,16 +72,13 @@ module jm_sb_chk #(
       .release_region(unit_sb_release_region),
       .flush_valid   (cmd_sb_flush_valid),
       .flush_ids     (cmd_sb_flush_ids),
-      .live          (live),
+      .live          (),
       .complete      (complete),
       .raw           (raw),
       .war           (war),
       .waw           (waw),
       .eligible      (eligible),
-      .used_ranges   (used_ranges),
-      .held          (),
-      .oldest_valid  (),
-      .oldest_id     ()
+      .used_ranges   (used_ranges)
   );
 
   // every range fits outside the reserved entries

@@ -27,16 +27,13 @@ module jm_sb_shadow #(
     input logic           flush_valid,
     input logic [IDS-1:0] flush_ids,
 
-    output logic [ IDS-1:0]              live,
-    output logic [ IDS-1:0]              complete,
-    output logic [ IDS-1:0]              raw,
-    output logic [ IDS-1:0]              war,
-    output logic [ IDS-1:0]              waw,
-    output logic [ IDS-1:0]              eligible,
-    output logic [     7:0]              used_ranges,
-    output logic [ IDS-1:0][REGIONS-1:0] held,
-    output logic                         oldest_valid,
-    output logic [ID_W-1:0]              oldest_id
+    output logic [IDS-1:0] live,
+    output logic [IDS-1:0] complete,
+    output logic [IDS-1:0] raw,
+    output logic [IDS-1:0] war,
+    output logic [IDS-1:0] waw,
+    output logic [IDS-1:0] eligible,
+    output logic [    7:0] used_ranges
 );
 
   // one slot per command and region, age from a running sequence number
@@ -140,19 +137,6 @@ module jm_sb_shadow #(
     end
   end
 
-  // oldest live command
-  always_comb begin
-    oldest_valid = 1'b0;
-    oldest_id = '0;
-    for (int i = 0; i < IDS; i++) begin
-      if (live_q[i] && (!oldest_valid || seq_q[i] < seq_q[oldest_id])) begin
-        oldest_valid = 1'b1;
-        oldest_id = ID_W'(i);
-      end
-    end
-  end
-
-  assign held = held_q;
   assign live = live_q;
   assign complete = complete_q;
   assign eligible = live_q & complete_q & ~raw & ~war & ~waw;

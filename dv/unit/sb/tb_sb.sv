@@ -114,10 +114,7 @@ module tb_sb #(
       .war           (ref_war),
       .waw           (ref_waw),
       .eligible      (ref_eligible),
-      .used_ranges   (ref_used),
-      .held          (),
-      .oldest_valid  (),
-      .oldest_id     ()
+      .used_ranges   (ref_used)
   );
 
   always #5 clk = !clk;
@@ -125,7 +122,6 @@ module tb_sb #(
   // command table of the testbench, indexed by id
   cmd_state_e state[IDS];
   int unsigned queue[IDS];
-  int unsigned serial[IDS];
   int unsigned ranges[IDS];
   int unsigned regions_used[IDS];
   int unsigned run_left[IDS];
@@ -137,12 +133,12 @@ module tb_sb #(
   int unsigned next_id;
   int unsigned oldest;
   int unsigned live_count;
-  int unsigned next_serial;
   int unsigned reg_index;
   int unsigned reg_cmd;
   logic reg_busy;
   logic reg_late;
   logic fired_q;
+  logic draining;
   int unsigned errors;
   int unsigned idle_cycles;
 
@@ -201,7 +197,6 @@ module tb_sb #(
     id = next_id;
     state[id] = CMD_REG;
     queue[id] = pick(2);
-    serial[id] = next_serial++;
     for (int r = 0; r < REGIONS; r++) begin
       held[id][r] = 1'b0;
     end
@@ -399,7 +394,7 @@ module tb_sb #(
     end
 
     // next registration, never in a flush cycle
-    if (!reg_busy && !cmd_sb_flush_valid) begin
+    if (!reg_busy && !cmd_sb_flush_valid && !draining) begin
       if (live_count != 0 && state[oldest] == CMD_RUN && pick(6) == 0) begin
         late_range();
       end else if (live_count < IDS && state[next_id] == CMD_FREE && pick(4) != 0) begin
@@ -436,8 +431,8 @@ module tb_sb #(
     next_id = 0;
     oldest = 0;
     live_count = 0;
-    next_serial = 0;
     reg_busy = 1'b0;
+    draining = 1'b0;
     errors = 0;
     idle_cycles = 0;
     cmd_sb_reg_valid = 1'b0;
@@ -462,6 +457,21 @@ module tb_sb #(
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       step();
+    end
+
+    // every command retires, then the table is empty
+    draining = 1'b1;
+    for (int cycle = 0; cycle < 4 * WATCHDOG && (live_count != 0 || reg_busy); cycle++) begin
+      @(negedge clk);
+      step();
+    end
+    repeat (3) begin
+      @(negedge clk);
+      step();
+    end
+    if (live_count != 0 || !sb_cmd_idle || ref_live != '0 || ref_used != '0) begin
+      $display("ERROR: not idle after the drain, %0d commands left", live_count);
+      errors++;
     end
 
     $display("tb_sb: entries %0d reserved %0d ids %0d address bits %0d seed %0d", ENTRIES,

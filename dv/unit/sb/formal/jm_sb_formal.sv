@@ -1,5 +1,6 @@
 module jm_sb_formal #(
-    parameter int unsigned CHECK = 0
+    parameter int unsigned CHECK   = 0,
+    parameter int unsigned ENTRIES = 3
 ) (
     input logic clk,
 
@@ -25,7 +26,6 @@ module jm_sb_formal #(
     input logic watch_younger
 );
 
-  localparam int unsigned ENTRIES = 3;
   localparam int unsigned RESERVED = 1;
   localparam int unsigned ID_W = 1;
   localparam int unsigned REGION_W = 1;
@@ -308,6 +308,12 @@ module jm_sb_formal #(
       // decode is stalled only by a full table
       if (CHECK == 2 && reg_valid && !reg_ready && !flush_valid) begin
         assert (used_ranges > 4'(ENTRIES - RESERVED));
+      end
+
+      // the oldest command also takes the reserved entries
+      if (CHECK == 2 && reg_valid && !reg_ready && !flush_valid && release_valid == '0 &&
+          oldest_valid && live_q == (IDS'(1) << oldest_id)) begin
+        assert (used_ranges > 4'(ENTRIES));
       end
 
       cover (older_watch_q && younger_watch_q && older_write_q);

@@ -22,7 +22,7 @@ cover: smtbmc yices
 order: read_slang jm_sb.sv jm_sb_formal.sv --top jm_sb_formal -G CHECK=0
 cover: read_slang jm_sb.sv jm_sb_formal.sv --top jm_sb_formal -G CHECK=0
 live: read_slang jm_sb.sv jm_sb_formal.sv --top jm_sb_formal -G CHECK=1
-stall: read_slang jm_sb.sv jm_sb_formal.sv --top jm_sb_formal -G CHECK=2
+stall: read_slang jm_sb.sv jm_sb_formal.sv --top jm_sb_formal -G CHECK=2 -G ENTRIES=2
 prep -top jm_sb_formal
 
 [files]
