@@ -530,12 +530,12 @@ with row_sum and the maximum as row value, then normalize with the sum as
 row value) gives for every element x of a row of N FP32 values a result p
 with
 
-|p - q| <= q (|x - m| + D + T + 16) 2^-24 + 2^-146
+``|p - q| <= q (|x - m| + D + T + 16) 2^-24 + 2^-146``
 
 where q is the float64 softmax of the row, m the row maximum, D the largest
-|x - m| of the row after FP32 rounding and T = 6 + max(0, ceil(N/64) - 1)
+``|x - m|`` of the row after FP32 rounding and T = 6 + max(0, ceil(N/64) - 1)
 the number of additions on one path of the row sum. The bound adds the
-relative errors of x - m (|x - m| 2^-24), of exp (4 x 2^-24 for 2 ULP), of
+relative errors of x - m (``|x - m| 2^-24``), of exp (4 x 2^-24 for 2 ULP), of
 the row sum (D + 4 + T units of 2^-24 from its terms and its own
 roundings), of the reciprocal (4 units, taken as 2 ULP like exp) and of the
 final product (1 unit), with 3 units for second-order terms. The absolute
@@ -775,7 +775,7 @@ build or on tiling, so both builds give the same bits.
 Error bound. With B = ceil(K/32) blocks, an FP output element that does
 not overflow differs from the exact sum of its scaled products
 a b 2^(Xa + Xb - 254) by at most
-(B + 1) x 2^-24 x sum |a b 2^(Xa + Xb - 254)| + 2B x 2^-149. The first
+``(B + 1) x 2^-24 x sum |a b 2^(Xa + Xb - 254)| + 2B x 2^-149``. The first
 term covers the B block roundings and the B - 1 rounded additions,
 including their second-order terms, for every K up to 65,536. The second
 term allows one FP32 subnormal spacing (2^-149) for each of the 2B
