@@ -87,7 +87,8 @@ the M tiles of one N tile read their vectors once. The buffers are marked
 empty whenever the post-processor is idle, because the scratchpad can change
 between commands.
 
-The scale vector of the tile starting at column n0 is at
+Each drain (``jm_drain_t``) carries the matmul's function, vec_addr and N
+and the first column n0 of its tile. The scale vector of the tile is at
 ``vec_addr + 4 n0``. The bias vector is at ``vec_addr + 4 n0`` without
 chan_scale and at ``B + 4 n0`` with it, where B is ``vec_addr + 4 N``
 rounded up to the next line.
