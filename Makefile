@@ -165,7 +165,8 @@ elab_read_elab-large-top := $(ELAB_READ) --blackboxed-module $(LARGE_COLUMN) --t
 test: tools .WAIT test-top $(UNIT_TESTS)
 
 MUTANT_UNITS ?= regs,cmd,axi,dma,seq,spad,feed,array,colred,acc,vpu,sfu
-MUTANT_JOBS ?= $(JOBS)
+# half the job slots at most, so the top-level tests are not held back behind the mutant builds
+MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 # mutants of the units whose own tests pass, small build
 mutants: tools

@@ -8,12 +8,12 @@ TOP_SVA_F ?= $(SVA_F)
 TOP_RUN := dv/tests/run_top.sh
 TOP_KNOWN := dv/tests/known_failures.txt
 
-# the large array columns are compiled once as a hierarchical block. The dataflow optimization
-# is off and four jobs compile separate files to keep the C++ compiler within memory. The small
-# build is the longest step of make test, so it compiles with four jobs of its own rather than
-# with the free slots of the make job server.
+# The large array columns are compiled once as a hierarchical block. The dataflow optimization
+# is off on both builds, because its merged expressions make C++ files that take several GB
+# and many minutes each to compile. Output groups are off, so the four compile jobs get
+# separate files rather than one joined file each.
 TOP_VFLAGS_large := --hierarchical dv/tests/top.vlt -fno-dfg --build-jobs 4 --output-groups 0
-TOP_VFLAGS_small := --build-jobs 4
+TOP_VFLAGS_small := -fno-dfg --build-jobs 4 --output-groups 0
 
 .PHONY: test-top test-top-large test-top-long top-model-selftest top-force
 

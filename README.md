@@ -76,15 +76,59 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall and slang on both builds), `make test`
-(unit testbenches and top-level tests on both builds) and `make elab`
-(Yosys with read_slang on both builds, checking for latches, combinational
-loops and undriven or multiply driven nets). Each target fails when a tool
-it needs is missing. `make test-<unit>` runs one unit testbench. The large build's array test and top-level tests take about 10 minutes to build each and run outside CI: `make test-array-large` and `make test-top-large`.
+It runs four targets side by side and prints when each one passed or
+failed.
+
+| Target | Checks |
+|---|---|
+| `make lint` | Verilator -Wall and slang on both builds |
+| `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets |
+| `make test` | unit testbenches on both builds, small-build top-level tests |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.csv` on the small build |
+
+Each of them first runs `make tools`, which fails when a tool is missing
+or when a Python package of `dv/py/requirements.txt` is missing or at
+another version. The Python checks use the virtual environment
+`build/venv` as `PYTHON`. `make venv` creates it from the pinned packages,
+and `.ci/run` does so before `make ci`.
+
+Make runs `JOBS` jobs at once (the number of cores by default) unless `-j`
+is given, and prints the output of each job when it ends. The compile jobs
+of Verilator and the copies that `make mutants` builds take their slots
+from the same make job server, the mutants at most half of them. The
+top level is the exception and compiles with four jobs of its own, because
+it is the longest build of `make test`. C++ objects go through ccache (`build/ccache`) when it is
+installed, so the mutant copies recompile only the files their change
+touches. Each testbench is built once per run. Every top-level test is its
+own make target, and `make test-top` fails on a failed or missing result.
+`.ci/run` calls make with `-k`, so one failure does not stop the other
+checks.
+
+The large build is linted and elaborated in two parts, so that its 4,096
+PEs are never processed as one design. Its 64 columns are instances of one
+module without parameters (`jm_pe_col_large`), so checking that module
+once covers all of them.
+
+| Part | Verilator -Wall | Yosys |
+|---|---|---|
+| `jm_pe_col_large` alone | the whole column | the column flattened |
+| `jm_mxu_top`, large build | the column replaced by a shell with its ports only, generated from `jm_pe_col_large.sv` | flattened, with the column as a black box |
+
+The top-level part still checks the widths and connections of the
+column's ports. slang elaborates the whole large build, all 4,096 PEs
+included, in `make lint`. The small build is linted and elaborated whole.
+
+`make test-<unit>` runs one unit testbench and `make test-top` the
+small-build top-level tests. The large build's array test and top-level
+tests run outside CI (`make test-array-large`, `make test-top-large`),
+because their build alone takes longer than CI's ten-minute aim.
+`doc/known_issues.rst` gives the measured times of a CI run and of the
+large-build top-level tests beside it.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang and
 Verible, as installed on the flow machines. `.ci/run` installs the Debian
-packages it needs (make, g++, python3 with NumPy and venv).
+packages it needs (make, g++, ccache, python3 with venv) and the Python
+packages.
 
 ## Measured results
 
