@@ -47,8 +47,10 @@ syn_params_top_large := BUILD jm_pkg::JM_BUILD_LARGE
 syn_design_top_small := jm_mxu_top
 syn_params_top_small := BUILD jm_pkg::JM_BUILD_SMALL
 ifneq ($(SYN_SFU_F),)
+ifneq ($(shell grep -l "^ *jm_sfu " rtl/vpu/jm_vpu.sv),)
 syn_blocks_large += cordic_stage:jm_sfu_stage
 syn_blocks_small += cordic_stage:jm_sfu_stage
+endif
 endif
 syn_blocks_top_large := $(syn_blocks_large)
 syn_blocks_top_small := $(syn_blocks_small)
@@ -61,22 +63,24 @@ syn_block_designs = $(foreach block,$(syn_blocks_$(1)),$(word 2,$(subst :, ,$(bl
 # the tops take longest, so their netlists are started first
 synth: $(foreach top,$(SYN_TOPS),$(SYN_DIR)/$(top).v) \
 		$(foreach name,$(SYN_UNITS) $(SYN_TOPS),$(SYN_DIR)/$(name).sta)
-	@$(PYTHON) syn/report.py --dir $(SYN_DIR) --units $(SYN_UNITS) --tops $(SYN_TOPS) \
+	@python3 syn/report.py --dir $(SYN_DIR) --units $(SYN_UNITS) --tops $(SYN_TOPS) \
 	  $(foreach top,$(SYN_TOPS),$(foreach block,$(syn_blocks_$(top)),--block $(top)=$(block)))
 
-# the flow runs as a separate make, so this make's variables must not leak into it
+# the flow runs as a separate make, so this make's variables must not leak into it.
+# It stops at the netlist, because its database step cannot read the parameter lists
+# that Yosys writes on black-box instances, and strip_params.py removes them for OpenSTA
 syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) JM_VARIANT=$(1) \
 	JM_DESIGN=$(syn_design_$(1)) JM_PARAMS="$(syn_params_$(1))" \
 	JM_BLACKBOXES="$(call syn_block_designs,$(1))" JM_EXTRA_F="$(SYN_SFU_F)" \
-	JM_KEEP_UNITS=$(if $(filter $(1),$(SYN_TOPS)),1,0) synth
+	JM_KEEP_UNITS=$(if $(filter $(1),$(SYN_TOPS)),1,0) $(SYN_RESULTS)/$(1)/1_2_yosys.v
 
 syn_netlist_rule = \
 	@mkdir -p $(SYN_DIR); \
 	echo "synth $*: yosys"; \
 	rm -rf $(SYN_RESULTS)/$* $(SYN_REPORTS)/$* $(SYN_WORK)/logs/asap7/jm_mxu/$*; \
 	$(call syn_flow,$*) > $(SYN_DIR)/$*.flow.log 2>&1 || { tail -30 $(SYN_DIR)/$*.flow.log; exit 1; }; \
-	cp $(SYN_RESULTS)/$*/1_2_yosys.v $@
+	python3 syn/strip_params.py $(SYN_RESULTS)/$*/1_2_yosys.v $@ $(call syn_block_designs,$*)
 
 syn_sta_rule = \
 	@echo "synth $*: sta"; \
