@@ -199,8 +199,13 @@ Verification
      - State
    * - Large-build array unit test (``make test-array-large``) and
        large-build top-level tests (``make test-top-large``)
-     - Run outside CI, because each takes about 10 minutes to build and
-       the large model simulates a few hundred cycles per second. Both
+     - Run outside CI, because they do not fit its ten-minute aim. Started
+       beside ``.ci/run`` on a fresh clone, on the shared 8-core machine of
+       the CI measurement below, ``make test-top TOP_BUILDS=large`` took
+       18 minutes to build and 18 more to run ``top_large.list`` three
+       tests at a time (53 passed, 17 known failures). Its peak memory was
+       6.6 GB, and 9.9 GB together with ``.ci/run``. The large model
+       simulates a few hundred cycles per second. Both
        passed when last run (array seed 1, 355 rows; top level 36 tests
        and the NumPy check of 56 GEMMs). The large PE column is a
        Verilator hierarchical block through ``jm_pe_col_large``, a wrapper
@@ -229,6 +234,12 @@ Verification
        and 40 of the special-function unit widen a constant in a sum that
        is assigned to a narrower signal, so they are equivalent to the
        design by inspection, not by a proof.
+   * - ``make mutants`` on the present RTL
+     - Fails. Fourteen rows of ``dv/mutants/table.csv`` (8, 13 to 16, 18,
+       21 to 23, 25 and 27 to 30) name lines that later changes to the
+       command processor, sequencer, feeder, accumulator and post-processor
+       replaced, so ``run.py`` reports them as line gone. Those units need
+       new rows drawn.
    * - Round-robin order among the scratchpad's non-feeder ports
      - Only the wait bound is checked, not the order itself.
    * - Store done after the last write response, descriptors with a zero
@@ -292,6 +303,17 @@ Targets
 
    * - Target
      - State
+   * - ``make ci`` within ten minutes on 8 cores
+     - Missed. On a fresh clone with an empty HOME, ``.ci/run`` took 46
+       minutes on an 8-core machine shared with other builds, at a load
+       average of 19 to 38 (28 on average), with the large-build run above
+       started beside it after 12 minutes. Counted from the start of make,
+       lint passed after 11 minutes, elab after 14, mutants ended after 42
+       and test after 46. Its peak memory was 6.6 GB. The small-build top
+       level took 30 minutes of that run to build. Without Verilator's
+       dataflow optimization it took 5 minutes at a similar load (``make
+       test-top``), which CI now uses. The run was not repeated on an idle
+       machine or after that change.
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
