@@ -42,7 +42,7 @@ Strides, formats and the scale flags are copied from the command. The shape of t
 Drains and completion
 ---------------------
 
-When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, address of C[m0][n0], c_stride) enters a two-entry queue. The queue head is offered to the accumulator and to the post-processor, each with its own handshake, and leaves when both have taken it. A four-entry queue holds one record per drained tile with the job and a flag for the last tile of the command. Each ``vpu_seq_done_valid`` pulse retires one record, and the record of the last tile raises ``seq_cmd_done_valid`` in the next cycle with error 0. The last pass of a tile waits while either queue is full. A new matmul is accepted as soon as the walk of the previous one has ended, while its drains are still running.
+When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, address of C[m0][n0], c_stride, vec_addr, N and n0) enters a two-entry queue. The queue head is offered to the accumulator and to the post-processor, each with its own handshake, and leaves when both have taken it. A four-entry queue holds one record per drained tile with the job and a flag for the last tile of the command. Each ``vpu_seq_done_valid`` pulse retires one record, and the record of the last tile raises ``seq_cmd_done_valid`` in the next cycle with error 0. The last pass of a tile waits while either queue is full. A new matmul is accepted as soon as the walk of the previous one has ended, while its drains are still running.
 
 Timing
 ------

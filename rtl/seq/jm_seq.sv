@@ -230,6 +230,10 @@ module jm_seq
     drain_cur.out = cmd_q.out;
     drain_cur.c_addr = c_tile_q;
     drain_cur.c_stride = cmd_q.c_stride;
+    drain_cur.sfu_fn = cmd_q.sfu_fn;
+    drain_cur.vec_addr = cmd_q.vec_addr;
+    drain_cur.n = cmd_q.n;
+    drain_cur.n0 = cmd_q.n - n_left_q;
   end
 
   // command register

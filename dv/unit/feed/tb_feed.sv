@@ -735,6 +735,10 @@ module tb_feed
     if (drain.out.out_fmt != (is_fp(cmd.a_fmt) ? OUT_FP32 : OUT_INT32)) begin
       fail({who, " drain with the wrong output format"});
     end
+    if (int'(drain.n) != cmd.n || int'(drain.n0) != tile.n0) begin
+      fail($sformatf("%s drain of tile %0d: n %0d/%0d n0 %0d/%0d", who, idx, drain.n, cmd.n,
+                     drain.n0, tile.n0));
+    end
     if (int'(drain.half) != tile.half || int'(drain.rows) != tile.rows
         || int'(drain.n_valid) != tile.n_valid || int'(drain.c_addr) != c_want
         || int'(drain.c_stride) != cmd.c_stride) begin
