@@ -23,11 +23,6 @@ Features not built
    * - Matmul with operands in memory, batching, transposes
      - Not built. The sequencer's DMA queue exists but is never used.
        Decode fails such matmuls with cause FIELD.
-   * - Matmul channel scale, bias and function
-     - The post-processor executes them, but the sequencer does not yet
-       fill the drain fields ``sfu_fn``, ``vec_addr``, ``n`` and ``n0`` of
-       ``jm_drain_t``. A matmul with a function, chan_scale or bias
-       therefore writes wrong results.
    * - make coverage, formal, synth, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
@@ -264,13 +259,6 @@ Verification
        the large build has (64 K values for FP8, 128 for E2M1). On the
        small build, where CI runs ``gemm_fp_dr15``, a pass of K = 32 holds
        one block, so the test there checks results only.
-   * - ``cvt_gemm_s8_sums``, ``cvt_gemm_u8_sums``, ``cvt_gemm_fp8_outputs``
-       and ``pp_gemm_functions``
-     - They fail on the small build and are listed in
-       ``dv/tests/known_failures.txt``, because their matmuls with channel
-       vectors or a function need the drain fields that the sequencer does
-       not fill yet. Their matmuls without vectors or function match the
-       model.
    * - ``cvt_dr7_u8_sum``
      - It needs transposed B, which the design does not execute. The
        model executes it only when a test sets ``Model::full_matmul``,
