@@ -23,7 +23,7 @@ Features not built
    * - Matmul with operands in memory, batching, transposes
      - Not built. The sequencer's DMA queue exists but is never used.
        Decode fails such matmuls with cause FIELD.
-   * - make coverage, formal, synth, pnr, model
+   * - make coverage, formal, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
        scoreboard proofs (``make formal-sb``).
@@ -177,12 +177,87 @@ the cases where that choice would decide a result.
 Timing
 ------
 
-No make target synthesizes or times the design yet (make synth and make
-pnr are not built), so no timing figure is claimed. Exploratory unit-level
-Yosys runs made during design, with no wire load, showed one path over the
-2.08 ns period: stage 6 of the column reduction (clamp, 70-bit right shift
-and sticky bit). Computing the shift amount a stage earlier is the planned
-fix.
+``make synth`` (outside CI, see ``syn/README.rst``) measured every block
+and both tops at the ASAP7 slow corner against the 2.08 ns
+clock, on the tree of commit c5f42b2. Every block and the small top meet
+setup, and the large top misses it by 0.038 ns on one net. The figures
+are pre-layout, with ideal clocks and no wire delay, so they do not show
+that timing closes after placement and routing. A block's slack includes
+the 0.52 ns input and output delays of the SDC on its ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block or top
+     - Worst slack
+     - Worst path
+     - Cells
+     - Area (um2)
+   * - PE (``jm_pe``)
+     - 0.402 ns
+     - ``left_pe_act`` to ``product_s1``
+     - 2,350
+     - 307
+   * - FP32 adder (``jm_fp32_add``)
+     - 0.711 ns
+     - ``in_a`` to ``swap_s1``
+     - 2,696
+     - 342
+   * - Reduction column, large (``jm_colred_col``)
+     - 0.912 ns
+     - ``array_colred_psum`` to ``exponent_s1``
+     - 12,531
+     - 1,706
+   * - Reduction column, small
+     - 0.838 ns
+     - ``array_colred_psum`` to ``wide_value_s1``
+     - 7,697
+     - 1,011
+   * - Accumulator slice, large (``jm_acc_slice``)
+     - 0.821 ns
+     - FP32 adder ``align_s2`` to ``add_s3``
+     - 32,891
+     - 6,834
+   * - Accumulator slice, small
+     - 0.985 ns
+     - FP32 adder ``align_s2`` to ``add_s3``
+     - 8,745
+     - 3,326
+   * - CORDIC stage (``jm_sfu_stage``)
+     - 0.343 ns
+     - ``in_vec`` to ``out_vec``
+     - 2,898
+     - 353
+   * - Small top, blocks as timing models
+     - 0.289 ns
+     - DMA read FIFO pointer to the feeder's ``line_q``
+     - 1,226,224
+     - 267,637
+   * - Large top, blocks as timing models
+     - -0.038 ns
+     - The feeder's scale bank flop (``u_wt.feed_colred_bscale``) to itself
+     - 12,299,902
+     - 2,049,802
+
+The cells and area of a top include every block instance and the SRAM
+macros.
+
+The failing net of the large top is the bank bit of the B scale that the
+feeder broadcasts to the 64 reduction columns. One INVx1 drives its 66 loads
+(260 fF, 3.7 ns slew), because synthesis does not buffer a net that leaves a
+kept module, and the same net also fails into ``u_colred`` (``commit_bank``,
+-0.026 ns). The proposed fix is a buffer tree from the layout flow
+(``repair_design``) or a copy of the valid and bank bits registered once per
+group of eight columns. Note that ``make synth`` exits non-zero until it is
+fixed. The CORDIC stage is not part of either top at that commit, because
+the post-processor does not instantiate the special-function unit yet.
+
+Stage 6 of the column reduction held the clamp of the subnormal shift, the
+70-bit right shift and the sticky OR. The shift amount is now computed in
+stage 5, beside the normalizing shift, and the latency is unchanged. On the
+70-bit rounding path alone (``jm_colred_round``), the worst path into
+stage 6 went from 0.83 ns to 0.67 ns. The exploratory estimate that put
+this stage over 2.08 ns is not reproduced by the mapped slow-corner netlist.
 
 Verification
 ------------
