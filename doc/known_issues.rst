@@ -270,8 +270,8 @@ Verification
    * - Large-build array unit test (``make test-array-large``) and
        large-build top-level tests (``make test-top-large``)
      - Run outside CI, because they do not fit its ten-minute aim. Started
-       beside ``.ci/run`` on a fresh clone, on the shared 8-core machine of
-       the CI measurement below, ``make test-top TOP_BUILDS=large`` took
+       beside the 46-minute run of ``.ci/run`` given below, ``make test-top
+       TOP_BUILDS=large`` took
        18 minutes to build and 18 more to run ``top_large.list`` three
        tests at a time (53 passed, 17 known failures). Its peak memory was
        6.6 GB, and 9.9 GB together with ``.ci/run``. The large model
@@ -367,16 +367,15 @@ Targets
    * - Target
      - State
    * - ``make ci`` within ten minutes on 8 cores
-     - Missed. On a fresh clone with an empty HOME, ``.ci/run`` took 46
-       minutes on an 8-core machine shared with other builds, at a load
-       average of 19 to 38 (28 on average), with the large-build run above
-       started beside it after 12 minutes. Counted from the start of make,
-       lint passed after 11 minutes, elab after 14, mutants ended after 42
-       and test after 46. Its peak memory was 6.6 GB. The small-build top
-       level took 30 minutes of that run to build. Without Verilator's
-       dataflow optimization it took 5 minutes at a similar load (``make
-       test-top``), which CI now uses. The run was not repeated on an idle
-       machine or after that change.
+     - Missed. On a fresh clone with an empty HOME, ``.ci/run`` took 14
+       minutes on an 8-core machine shared with other builds (load average
+       3 to 14, 11 on average), with a peak memory of 8.6 GB. Counted from
+       the start of make, lint passed after 4 minutes and elab after 5.
+       Mutants ended after 13 minutes and test after 14, both failing, on
+       the mutant rows above and in ``make test-ctrl`` on both builds. An
+       earlier run at a load average of 28 took 46 minutes, 30 of them for
+       the small-build top level, which was then still compiled with
+       Verilator's dataflow optimization.
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
