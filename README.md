@@ -98,8 +98,8 @@ of Verilator and the copies that `make mutants` builds take their slots
 from the same make job server, the mutants at most half of them. The
 top level is the exception and compiles with four jobs of its own, because
 it is the longest build of `make test`. C++ objects go through ccache (`build/ccache`) when it is
-installed, so the mutant copies recompile only the files their change
-touches. Each testbench is built once per run. Every top-level test is its
+installed, so a mutant copy can reuse the objects of the files its change
+does not touch. Each testbench is built once per run. Every top-level test is its
 own make target, and `make test-top` fails on a failed or missing result.
 `.ci/run` calls make with `-k`, so one failure does not stop the other
 checks.
