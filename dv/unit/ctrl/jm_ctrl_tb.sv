@@ -121,6 +121,11 @@ module jm_ctrl_tb
   logic cmd_eng_abort;
   logic dma_cmd_idle;
   logic seq_cmd_idle;
+  logic cmd_vpu_pp_valid;
+  logic cmd_vpu_pp_ready;
+  jm_pp_desc_t cmd_vpu_pp;
+  logic vpu_cmd_done_valid;
+  jm_done_t vpu_cmd_done;
 
   assign feed_regs_row_launch = 1'b0;
 
@@ -186,6 +191,11 @@ module jm_ctrl_tb
       .cmd_seq_mm        (cmd_seq_mm),
       .seq_cmd_done_valid(seq_cmd_done_valid),
       .seq_cmd_done      (seq_cmd_done),
+      .cmd_vpu_pp_valid  (cmd_vpu_pp_valid),
+      .cmd_vpu_pp_ready  (cmd_vpu_pp_ready),
+      .cmd_vpu_pp        (cmd_vpu_pp),
+      .vpu_cmd_done_valid(vpu_cmd_done_valid),
+      .vpu_cmd_done      (vpu_cmd_done),
       .cmd_eng_abort     (cmd_eng_abort),
       .dma_cmd_idle      (dma_cmd_idle),
       .seq_cmd_idle      (seq_cmd_idle)
@@ -334,6 +344,17 @@ module jm_ctrl_tb
       .seq_cmd_done      (seq_cmd_done),
       .cmd_eng_abort     (cmd_eng_abort),
       .seq_cmd_idle      (seq_cmd_idle)
+  );
+
+  jm_ctrl_tb_pp u_pp (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cmd_vpu_pp_valid  (cmd_vpu_pp_valid),
+      .cmd_vpu_pp_ready  (cmd_vpu_pp_ready),
+      .cmd_vpu_pp        (cmd_vpu_pp),
+      .vpu_cmd_done_valid(vpu_cmd_done_valid),
+      .vpu_cmd_done      (vpu_cmd_done),
+      .cmd_eng_abort     (cmd_eng_abort)
   );
 
   // watchdog
