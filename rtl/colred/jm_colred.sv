@@ -17,14 +17,47 @@ module jm_colred
   localparam int unsigned COMMIT_STAGES = ARRAY_LAT + COLS;
   localparam bit LARGE = (BUILD == JM_BUILD_LARGE);
 
+  localparam int unsigned GROUP_COLS = 8;
+  localparam int unsigned GROUPS = (COLS + GROUP_COLS - 1) / GROUP_COLS;
+
+  typedef logic [BLOCKS_MAX-1:0][7:0] col_scales_t;
+
+  // scale write copies
+  // The valid and bank bits are registered once per group of eight columns, because one
+  // net from the port into every column misses setup in the large build. keep stops
+  // synthesis from merging the copies. The pending write of a column moves one cycle
+  // later while its commit stays ARRAY_LAT + n cycles after the port, which still leaves
+  // the write well ahead of the commit that reads it.
+  logic scale_valid_s1[GROUPS];
+  logic scale_bank_s1[GROUPS];
+  col_scales_t [COLS-1:0] scale_s1;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scale_valid_s1[group] <= 1'b0;
+        scale_bank_s1[group]  <= 1'b0;
+      end else begin
+        scale_valid_s1[group] <= feed_colred_bscale.valid;
+        scale_bank_s1[group]  <= feed_colred_bscale.bank;
+      end
+    end
+  end
+
+  // scales aligned with the copies
+  always_ff @(posedge clk) begin
+    scale_s1 <= feed_colred_bscale.scale;
+  end
+
   // scale commit, column n takes a write ARRAY_LAT + n cycles after the port
-  logic commit_valid[COMMIT_STAGES];
-  logic commit_bank [COMMIT_STAGES];
+  logic commit_valid[1:COMMIT_STAGES-1];
+  logic commit_bank [1:COMMIT_STAGES-1];
 
-  assign commit_valid[0] = feed_colred_bscale.valid;
-  assign commit_bank[0]  = feed_colred_bscale.bank;
+  assign commit_valid[1] = scale_valid_s1[0];
+  assign commit_bank[1]  = scale_bank_s1[0];
 
-  for (genvar stage = 1; stage < COMMIT_STAGES; stage++) begin : g_commit
+  for (genvar stage = 2; stage < COMMIT_STAGES; stage++) begin : g_commit
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         commit_valid[stage] <= 1'b0;
@@ -58,9 +91,9 @@ module jm_colred
         .array_colred_psum      (array_colred_psum[col]),
         .array_colred_pair_upper(pair_upper),
         .array_colred_pair_lower(pair_lower),
-        .feed_colred_scale_valid(feed_colred_bscale.valid),
-        .feed_colred_scale_bank (feed_colred_bscale.bank),
-        .feed_colred_scale      (feed_colred_bscale.scale[col]),
+        .feed_colred_scale_valid(scale_valid_s1[col/GROUP_COLS]),
+        .feed_colred_scale_bank (scale_bank_s1[col/GROUP_COLS]),
+        .feed_colred_scale      (scale_s1[col]),
         .colred_col_commit_valid(commit_valid[ARRAY_LAT+col]),
         .colred_col_commit_bank (commit_bank[ARRAY_LAT+col]),
         .colred_acc_upd         (colred_acc_upd[col])
