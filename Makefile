@@ -164,13 +164,21 @@ elab_read_elab-large-top := $(ELAB_READ) --blackboxed-module $(LARGE_COLUMN) --t
 # tests
 test: tools .WAIT test-top $(UNIT_TESTS)
 
-MUTANT_UNITS ?= regs,cmd,axi,dma,seq,spad,feed,array,colred,acc,vpu,sfu
+MUTANT_UNITS ?= regs,cmd,axi,dma,seq,spad,feed,array,colred,acc,vpu,sfu,sb
 # half the job slots at most, so the top-level tests are not held back behind the mutant builds
 MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
-# mutants of the units whose own tests pass, small build
-mutants: tools
+.PHONY: mutants-run mutants-equiv
+
+# mutants of the units whose own tests pass, small build, and the equivalence proofs of the
+# survivors that no test can catch
+mutants: tools .WAIT mutants-run mutants-equiv
+
+mutants-run: tools
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+
+mutants-equiv: tools
+	$(PYTHON) dv/mutants/equiv.py --jobs 2
 
 # The tool check runs alone first, because make postpones every target that waits on a running
 # prerequisite until all other startable targets have started. Each target then runs in a make

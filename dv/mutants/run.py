@@ -20,7 +20,11 @@ def apply(tree, row):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # the line may have moved since the draw, so take the nearest line with the same text
+        matches = [number for number, line in enumerate(lines) if line.strip() == row["old"]]
+        if not matches:
+            return False
+        index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))

@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+"""Prove surviving mutants equivalent to the product with the Yosys equivalence checker."""
+
+import argparse
+import csv
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+from run import apply
+
+COPIED = ["rtl", "syn"]
+
+
+def elaborate(tree, row, log):
+    parameters = " ".join(f"-G {item}" for item in row["parameters"].split() if item)
+    script = (f"read_slang {row['sources']} --top {row['top']} {parameters}; "
+              f"hierarchy -top {row['top']}; proc; flatten; opt_clean; async2sync; "
+              f"rename {row['top']} design; write_rtlil design.il")
+    with log.open("w") as handle:
+        result = subprocess.run(["yosys", "-q", "-p", script], cwd=tree, stdout=handle,
+                                stderr=subprocess.STDOUT)
+    return result.returncode == 0
+
+
+def sequential(work, timeout):
+    # both sides as and-inverter graphs from the same initial state, compared by ABC's dsec
+    script = ("read_rtlil design.il; hierarchy -top design; flatten; opt; memory_map; opt; "
+              "techmap; opt; setundef -zero -init; dffunmap; aigmap; opt_clean; "
+              "write_aiger -zinit design.aig")
+    for side in ("gold", "gate"):
+        with (work / f"{side}-aig.log").open("w") as handle:
+            if subprocess.run(["yosys", "-q", "-p", script], cwd=work / side, stdout=handle,
+                              stderr=subprocess.STDOUT).returncode != 0:
+                return f"{side} does not map"
+    log = work / "dsec.log"
+    try:
+        with log.open("w") as handle:
+            subprocess.run(["yosys-abc", "-c", "dsec gold/design.aig gate/design.aig"], cwd=work,
+                           stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out (not proved)"
+    if "Networks are equivalent" in log.read_text(errors="replace"):
+        return "proved equivalent"
+    return "not proved"
+
+
+def prove(row, timeout):
+    work = Path("build/mutants/equiv") / f"m{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    for side in ("gold", "gate"):
+        for name in COPIED:
+            shutil.copytree(name, work / side / name)
+    table = {entry["id"]: entry for entry in csv.DictReader(open("dv/mutants/table.csv"))}
+    if row["id"] not in table or not apply(work / "gate", table[row["id"]]):
+        return row, "line gone"
+    for side in ("gold", "gate"):
+        if not elaborate(work / side, row, work / f"{side}.log"):
+            return row, f"{side} does not elaborate"
+
+    if row["method"] == "dsec":
+        return row, sequential(work, timeout)
+
+    # the mutated register itself differs, so only what it drives is compared
+    unmatched = work / "unmatched.txt"
+    unmatched.write_text("\n".join(row["unmatched"].split()) + "\n")
+    script = ("read_rtlil gold/design.il; rename design gold; "
+              "read_rtlil gate/design.il; rename design gate; "
+              f"equiv_make -blacklist {unmatched.name} gold gate equiv; hierarchy -top equiv; "
+              "equiv_simple -seq 2; equiv_induct; equiv_status -assert")
+    log = work / "equiv.log"
+    try:
+        with log.open("w") as handle:
+            result = subprocess.run(["yosys", "-p", script], cwd=work, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "time-out (not proved)"
+    text = log.read_text(errors="replace")
+    if result.returncode == 0 and "Equivalence successfully proven!" in text:
+        return row, "proved equivalent"
+    return row, "not proved"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default="dv/mutants/equivalent.csv")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    rows = list(csv.DictReader(open(args.list)))
+    if not rows:
+        print("no mutants to prove")
+        return 1
+    failures = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, result in pool.map(lambda row: prove(row, args.timeout), rows):
+            failures += result != "proved equivalent"
+            print(f"{row['id']:>3} {row['top']:18} {result}", flush=True)
+    print(f"{len(rows) - failures} of {len(rows)} proved equivalent")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
