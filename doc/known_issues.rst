@@ -270,22 +270,23 @@ Verification
    * - Large-build array unit test (``make test-array-large``) and
        large-build top-level tests (``make test-top-large``)
      - Run outside CI, because they do not fit its ten-minute aim. Started
-       beside the 46-minute run of ``.ci/run`` given below, ``make test-top
-       TOP_BUILDS=large`` took
-       18 minutes to build and 18 more to run ``top_large.list`` three
-       tests at a time (53 passed, 17 known failures). Its peak memory was
-       6.6 GB, and 9.9 GB together with ``.ci/run``. The large model
-       simulates a few hundred cycles per second. Both
-       passed when last run (array seed 1, 355 rows; top level 36 tests
-       and the NumPy check of 56 GEMMs). The large PE column is a
-       Verilator hierarchical block through ``jm_pe_col_large``, a wrapper
-       without parameters, because Verilator rebuilds a parameterized
-       hierarchical block inside its parent. CI runs the top-level tests
-       and the array test on the small build.
-   * - FP8 and E2M1 matmul on the large build at the top level
-     - Not run, because the large top level is built outside CI. The
-       large-build feeder test (``make test-feed``) covers FP8 and E2M1
-       passes with scales, and the large array test covers the reduction.
+       beside a 46-minute run of ``.ci/run``, ``make test-top
+       TOP_BUILDS=large`` took 18 minutes to build and 18 more to run
+       ``top_large.list`` three tests at a time, with a peak of 6.6 GB
+       (9.9 GB together with ``.ci/run``). The large model simulates a few
+       hundred cycles per second. The last run of ``make test-top-large``,
+       on the tree after the control testbench and column reduction
+       changes, passed 74 tests with 16 known failures and no failure, and
+       the NumPy, SoftFloat and conversion checks passed (141 GEMMs,
+       1,366,491 block roundings). The large PE column is a Verilator
+       hierarchical block through ``jm_pe_col_large``, a wrapper without
+       parameters, because Verilator rebuilds a parameterized hierarchical
+       block inside its parent. CI runs the top-level tests and the array
+       test on the small build.
+   * - Post-process command on the large build
+     - Covered only by ``make test-top-large`` outside CI, which passes
+       the conversion, post-process and softmax tests of
+       ``top_large.list``. CI runs them on the small build.
    * - INT8 sums at K = 65,536
      - Not run on the design. B in the scratchpad takes one line per K
        row, so the largest K that fits is 7,936 on the small build, and
@@ -293,17 +294,14 @@ Verification
        the full K with operands in memory and is listed as a known
        failure.
    * - Surviving mutants
-     - Six of the 40 mutants in ``dv/mutants/table.csv`` survive their
-       targets. They are listed with their reasons in
-       ``dv/mutants/known_survivors.txt``, reported by ``make mutants``
-       and kept out of its pass or fail. Each still needs a test that
-       kills it or an equivalence proof. An eqy run on mutant 17 did not
-       finish partitioning the scratchpad within ten minutes, and mutant
-       30 is equivalent only together with the command processor's abort
-       handshake, which a module-level proof cannot see. Mutants 31, 37
-       and 40 of the special-function unit widen a constant in a sum that
-       is assigned to a narrower signal, so they are equivalent to the
-       design by inspection, not by a proof.
+     - Six mutants of ``dv/mutants/table.csv`` survive their targets.
+       Four of them (17, 31, 37 and 40) are proved equivalent to the
+       design by ``make mutants-equiv``, which runs inside ``make
+       mutants``. Mutants 15 and 30 are waived without a proof: 15 leaves
+       a failing command in decode, which the error drain flushes, and 30
+       keeps the drop flag of a read only while abort is held, which the
+       abort handshake of the command processor guarantees. A
+       module-level proof cannot see either protocol.
    * - ``make mutants`` on the present RTL
      - Fails. Fourteen rows of ``dv/mutants/table.csv`` (8, 13 to 16, 18,
        21 to 23, 25 and 27 to 30) name lines that later changes to the
@@ -395,5 +393,6 @@ Targets
      - Met by the model, which is bit exact to the RTL, with no miss for
        any of the seven functions (``make sfu-accuracy``). The largest
        errors are 0.519 ULP for tanh and 1.673 ULP for GELU in FP32, and
-       0.500 ULP in BF16. Results of the RTL inside the engine are not
-       measured, because the post-processor does not use the unit yet.
+       0.500 ULP in BF16. The RTL is bit exact to the model in
+       ``make test-sfu``, and the post-processor uses the unit in
+       ``pp_functions``, ``pp_gemm_functions`` and ``pp_softmax``.

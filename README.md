@@ -8,32 +8,34 @@ a doorbell. The engine fetches, runs and retires them in order and writes
 a completion record for each.
 
 ```
-              AXI4-Lite                         AXI4 master (512 / 128 bits)
-                  |                                        |
-             +---------+     +---------+             +------------+
-   irq <-----| jm_regs |<--->| jm_cmd  |<----------->| jm_axi_mst |
-             +---------+     +---------+             +------------+
-                              |       |                  ^      ^
-                     load/store     matmul               |      |
-                              v       v                  |      |
-                         +--------+  +--------+          |      |
-                         | jm_dma |  | jm_seq |----------+      |
-                         +--------+  +--------+  prefetch/store |
-                              |          |                      |
-                              |     +---------+                 |
-                              +---->| jm_spad |<---------+------+
-                                    +---------+          |
-                                      |     ^            |
-                                      v     |            |
-                                 +---------+ |      +--------+
-                                 | jm_feed | |      | jm_vpu |
-                                 +---------+ |      +--------+
-                                      |      |           ^
-                                      v      |           |
-                               +-------------+   +--------+
-                               | jm_pe_array |-->| jm_acc |
-                               | jm_colred   |   +--------+
-                               +-------------+
+            AXI4-Lite                           AXI4 master (512 / 128 bits)
+                |                                          |
+           +---------+      +------------------+      +------------+
+  irq <----| jm_regs |<---->| jm_cmd  (jm_sb)  |<---->| jm_axi_mst |
+           +---------+      +------------------+      +------------+
+                             |        |        |            ^
+                    load/store   matmul   post-process       |
+                             v        v        |            |
+                       +--------+ +--------+   |            |
+                       | jm_dma |<| jm_seq |   |            |
+                       +--------+ +--------+   |            |
+                          |   |        |       |            |
+                          |   +--------|-------|------------+
+                          v            v       v
+                    +-----------------------------------+
+                    |              jm_spad              |
+                    +-----------------------------------+
+                          |                   ^
+                          v                   |
+                    +---------+       +-------------------+
+                    | jm_feed |       | jm_vpu  (jm_sfu)  |
+                    +---------+       +-------------------+
+                          |                   ^
+                          v                   |
+                    +-------------+      +--------+
+                    | jm_pe_array |----->| jm_acc |
+                    | jm_colred   |      +--------+
+                    +-------------+
 ```
 
 ## Features
@@ -47,12 +49,14 @@ a completion record for each.
 | AXI4 master with per-requester IDs, 64 reads and 32 writes outstanding | built |
 | DMA loads and stores of one to three dimensions, byte-unaligned, 1 beat per cycle | built, unit testbench on both builds |
 | Banked scratchpad, XOR bank hash, per-bank arbitration with a wait bound, read-merge-write | built, unit testbench on both builds |
-| INT8 matmul with A, B and C in the scratchpad, raw INT32 output | built, tested at the top level (both builds) |
-| PE for INT8, FP8 and FP4, folded array, block-sum rounding in the column reduction | built, unit testbenches on both builds |
-| FP32 and INT32 accumulator with forwarding, ownership and row-group drain | built, unit testbench on both builds |
-| Region scoreboard and concurrent engine commands | not built |
-| Operands in memory, batching, transposes, block scales, FP matmul at the top level | not built |
-| Output conversion, scale and bias, post-process command, special-function unit | not built |
+| INT8, FP8 (E4M3, E5M2, mixed) and FP4 (E2M1) matmul with E8M0 block scales, operands in the scratchpad | built, tested at the top level (both builds) |
+| Exact 32-element block sums rounded once to FP32, FP32 accumulation in ascending K | built, tested at the top level against the model, ml-dtypes and SoftFloat |
+| Output conversion to FP32, BF16, E4M3, E5M2, INT8 or raw INT32 with channel scale, bias and overflow mode | built, tested at the top level (small build) |
+| Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax | built, tested at the top level (small build) |
+| Special-function unit: exp, tanh, sigmoid, GELU, SiLU, reciprocal, reciprocal square root (CORDIC) | built, unit testbench on both lane counts, accuracy sweep |
+| Region scoreboard (`jm_sb`) | built with its unit testbench and proofs, not yet connected |
+| Concurrent engine commands, pipelined completion records | not built |
+| Operands in memory, batching, transposes | not built |
 
 `doc/known_issues.rst` lists every missing feature, every test that fails or
 cannot run, and every missed target.
