@@ -177,13 +177,15 @@ the cases where that choice would decide a result.
 Timing
 ------
 
-``make synth`` (outside CI, see ``syn/README.rst``) measured every block
-and both tops at the ASAP7 slow corner against the 2.08 ns
-clock, on the tree of commit c5f42b2. Every block and the small top meet
-setup, and the large top misses it by 0.038 ns on one net. The figures
-are pre-layout, with ideal clocks and no wire delay, so they do not show
-that timing closes after placement and routing. A block's slack includes
-the 0.52 ns input and output delays of the SDC on its ports.
+``make synth`` (outside CI, see ``syn/README.rst``) times every block
+and both tops at the ASAP7 slow corner against the 2.08 ns clock. The
+block figures below were measured on the tree of commit 5be7a96 and are
+the same as at commit c5f42b2. The top figures are from commit c5f42b2,
+where the small top met setup and the large top missed it by 0.038 ns on
+one net. The tops have not been timed since that net was fixed. The
+figures are pre-layout, with ideal clocks and no wire delay, so they do
+not show that timing closes after placement and routing. A block's slack
+includes the 0.52 ns input and output delays of the SDC on its ports.
 
 .. list-table::
    :header-rows: 1
@@ -228,12 +230,12 @@ the 0.52 ns input and output delays of the SDC on its ports.
      - ``in_vec`` to ``out_vec``
      - 2,898
      - 353
-   * - Small top, blocks as timing models
+   * - Small top, blocks as timing models (commit c5f42b2)
      - 0.289 ns
      - DMA read FIFO pointer to the feeder's ``line_q``
      - 1,226,224
      - 267,637
-   * - Large top, blocks as timing models
+   * - Large top, blocks as timing models (commit c5f42b2)
      - -0.038 ns
      - The feeder's scale bank flop (``u_wt.feed_colred_bscale``) to itself
      - 12,299,902
@@ -242,15 +244,29 @@ the 0.52 ns input and output delays of the SDC on its ports.
 The cells and area of a top include every block instance and the SRAM
 macros.
 
-The failing net of the large top is the bank bit of the B scale that the
-feeder broadcasts to the 64 reduction columns. One INVx1 drives its 66 loads
-(260 fF, 3.7 ns slew), because synthesis does not buffer a net that leaves a
-kept module, and the same net also fails into ``u_colred`` (``commit_bank``,
--0.026 ns). The proposed fix is a buffer tree from the layout flow
-(``repair_design``) or a copy of the valid and bank bits registered once per
-group of eight columns. Note that ``make synth`` exits non-zero until it is
-fixed. The CORDIC stage is not part of either top at that commit, because
-the post-processor does not instantiate the special-function unit yet.
+The failing net of the large top at commit c5f42b2 was the bank bit of
+the B scale that the feeder broadcasts to the 64 reduction columns. One
+INVx1 drove its 66 loads (260 fF, 3.7 ns slew), because synthesis does
+not buffer a net that leaves a kept module, and the same net also failed
+into ``u_colred`` (``commit_bank``, -0.026 ns). ``jm_colred`` now
+registers a copy of the valid and bank bits for every group of eight
+columns, together with the scales, so that no copy drives more than nine
+loads. A keep attribute on the copies stops Yosys from merging them, which
+it otherwise does (checked on a Yosys synthesis of the small-build
+``jm_colred``, where both copies remain). The pending scale register of a
+column is now written one cycle after the port, while the commit into the
+active register stays R/2 + 1 + n cycles after the port. The new value
+is therefore in place R/2 - 1 cycles before the first commit reads it,
+and the next write to the bank lands one cycle later than before, so the spacing rule
+of ``jm_colred_chk`` still suffices and the port timing seen by the
+feeder and the checkers is unchanged. The register adds 2,062 flops to
+the large build and 514 to the small one. In the small build 384 of them
+hold scale bits that its columns do not read, and they remain in the top
+netlist because the columns are black boxes there.
+
+The CORDIC stage is in both tops from commit 5be7a96 on, because the
+post-processor instantiates the special-function unit. The run of
+``make synth`` on that commit (``-j3``) was not complete. RUNSTATE
 
 Stage 6 of the column reduction held the clamp of the subnormal shift, the
 70-bit right shift and the sticky OR. The shift amount is now computed in
@@ -294,20 +310,22 @@ Verification
        the full K with operands in memory and is listed as a known
        failure.
    * - Surviving mutants
-     - Six mutants of ``dv/mutants/table.csv`` survive their targets.
-       Four of them (17, 31, 37 and 40) are proved equivalent to the
-       design by ``make mutants-equiv``, which runs inside ``make
-       mutants``. Mutants 15 and 30 are waived without a proof: 15 leaves
-       a failing command in decode, which the error drain flushes, and 30
-       keeps the drop flag of a read only while abort is held, which the
-       abort handshake of the command processor guarantees. A
-       module-level proof cannot see either protocol.
-   * - ``make mutants`` on the present RTL
-     - Fails. Fourteen rows of ``dv/mutants/table.csv`` (8, 13 to 16, 18,
-       21 to 23, 25 and 27 to 30) name lines that later changes to the
-       command processor, sequencer, feeder, accumulator and post-processor
-       replaced, so ``run.py`` reports them as line gone. Those units need
-       new rows drawn.
+     - Five of the 44 mutants in ``dv/mutants/table.csv`` survive their
+       targets in ``make mutants``. Four of them (17, 31, 37 and 40) are
+       proved equivalent to the design by ``make mutants-equiv``, which
+       runs inside ``make mutants``. Mutant 30 is waived without a proof:
+       it keeps the drop flag of a read only while abort is held, which
+       the abort handshake of the command processor guarantees, and a
+       module-level proof cannot see that protocol.
+   * - Mutant rows whose lines moved
+     - Later changes moved the lines of rows 8, 13 to 16, 18, 21, 22 and
+       27 to 30, and ``run.py`` finds each by its text. The text of rows
+       8, 13, 14 and 15 now stands on two to seven lines of its file, and
+       the line nearest the drawn line number is mutated, which may not
+       be the line that was drawn. Mutant 15, a known survivor before,
+       is killed at the line chosen now. Rows 23 and 25 left the table
+       because the post-processor was rebuilt and their lines are gone
+       (``dv/mutants/retired.csv``). No new rows were drawn for it.
    * - Round-robin order among the scratchpad's non-feeder ports
      - Only the wait bound is checked, not the order itself.
    * - Store done after the last write response, descriptors with a zero
@@ -365,26 +383,27 @@ Targets
    * - Target
      - State
    * - ``make ci`` within ten minutes on 8 cores
-     - Missed. On a fresh clone with an empty HOME, ``.ci/run`` took 14
-       minutes on an 8-core machine shared with other builds (load average
-       3 to 14, 11 on average), with a peak memory of 8.6 GB. Counted from
-       the start of make, lint passed after 4 minutes and elab after 5.
-       Mutants ended after 13 minutes and test after 14, both failing, on
-       the mutant rows above and in ``make test-ctrl`` on both builds. An
-       earlier run at a load average of 28 took 46 minutes, 30 of them for
-       the small-build top level, which was then still compiled with
-       Verilator's dataflow optimization.
+     - Missed. On a fresh clone with an empty HOME, ``.ci/run`` passed in
+       946 s (about 16 minutes) on an 8-core machine that was also
+       building and running the large-build top-level tests and a
+       synthesis run. Counted from the start of make, lint passed after
+       178 s, elab after 245 s, mutants after 906 s and test after 946 s.
+       The longest parts are the small-build top level (build and 95
+       tests) and the mutant copies. An earlier run with less load took
+       14 minutes.
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
        512 KiB of operands. ``make perf`` prints it as a miss.
-   * - 90% in scratchpad (large) and 80% from memory (both builds)
-     - ``make perf`` measures the 512 x 512 x 512 INT8 GEMM with INT8 C in
-       the scratchpad on the large build, and beside it a reduced
-       512 x 256 x 512 GEMM with INT32 C. Neither has been run on the large
-       build. The full GEMM needs INT8 output, which is not built. The 80%
-       case is printed as not measured, because operands in memory are
-       not built.
+   * - 90% in scratchpad, large build
+     - Met. ``make perf PERF_BUILDS=large`` measured 93.1% on the 512 x
+       512 x 512 INT8 GEMM with INT8 C and A, B and C in the scratchpad.
+       The reduced 512 x 256 x 512 GEMM with INT32 C beside it, which is
+       not the target, gives 87.2%, because its drain of four-byte
+       results bounds the tiles.
+   * - 80% with operands from memory at 200-cycle latency, both builds
+     - Not measured, because the sequencer's memory operands are not
+       built. ``make perf`` prints it as not measured and fails.
    * - 90% on a reduced 256 x 128 x 256 INT8 GEMM with INT32 C, small
        build (not the target)
      - 96.3% (ACTIVE 32,768 in 34,016 cycles of the matmul alone),

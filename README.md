@@ -88,7 +88,7 @@ failed.
 | `make lint` | Verilator -Wall and slang on both builds |
 | `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit testbenches on both builds, small-build top-level tests |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.csv` on the small build |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.csv` on the small build, and the equivalence proofs of the survivors that no test can catch (`dv/mutants/README.rst`) |
 
 Each of them first runs `make tools`, which fails when a tool is missing
 or when a Python package of `dv/py/requirements.txt` is missing or at
@@ -138,7 +138,20 @@ packages.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Array utilization, 512 cubed INT8 in scratchpad | 90% | not measured | `make perf` (not built) |
-| Array utilization, operands in memory, 200-cycle latency | 80% | not measured | `make perf` (not built) |
+| Array utilization, 512 cubed INT8 in scratchpad, large build | 90% | 93.1% | `make perf PERF_BUILDS=large` |
+| Array utilization, 512 cubed INT8 in scratchpad, small build | 90% | missed, the operands do not fit in 256 KiB | `make perf PERF_BUILDS=small` |
+| Array utilization, operands in memory, 200-cycle latency, both builds | 80% | not measured, memory operands not built | `make perf` |
+| FP8 and E2M1 rows into the array during a pass, small build | 1 row per cycle | 1.000 | `gemm_fp_rate` in `make test-top` |
+| exp, tanh, sigmoid in FP32, 1,000,000 points and exponent boundaries | 2 ULP | 0.500, 0.519, 0.500 ULP | `make sfu-accuracy` |
+| exp, tanh, sigmoid in BF16 | 1 ULP | 0.500 ULP each | `make sfu-accuracy` |
 | DMA sustained rate, long load and store, 200-cycle latency, both builds | 1 beat per cycle | 1.000 beats per cycle | `make test-dma` |
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
+| Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | 0.289 ns | `make synth` |
+| Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | -0.038 ns | `make synth` |
+| `.ci/run` on a fresh clone, 8 cores | 10 minutes | 946 s, on a machine busy with other builds | `.ci/run` |
+
+The utilization figures are ACTIVE divided by CYCLES from the block's
+counters. `make synth` and `make perf` run outside CI. The timing figures
+are from a synthesis run before the B-scale bank bit of the column
+reduction was registered per group of columns. `doc/known_issues.rst`
+gives the details and every miss.
