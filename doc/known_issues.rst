@@ -266,7 +266,14 @@ netlist because the columns are black boxes there.
 
 The CORDIC stage is in both tops from commit 5be7a96 on, because the
 post-processor instantiates the special-function unit. The run of
-``make synth`` on that commit (``-j3``) was not complete. RUNSTATE
+``make synth`` on that commit (``-j3``) produced the block figures
+above, but no top figures. After 56 minutes Yosys on the large top was
+still in the ABC mapping of the post-processor (``u_vpu``), which had
+taken 16 minutes by then, at 5.7 GB with 1.3 GB more in ABC. The
+synthesis of the small top was stopped in the same ABC step to keep the
+run near 6 GB. The tops must be synthesized again at that commit or
+later before the fix is confirmed and before the top figures above can
+be replaced.
 
 Stage 6 of the column reduction held the clamp of the subnormal shift, the
 70-bit right shift and the sticky OR. The shift amount is now computed in
