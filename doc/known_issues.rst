@@ -84,8 +84,9 @@ Limits of what is built
        coordinate, not 32, and its GELU and k ln2 stages hold multipliers
        of up to 37 x 18 and 10 x 53 bits.
      - Tanh keeps its relative accuracy down to 2^-12 only with 44
-       fraction bits. The wider adder adds about one logic level. None of
-       these stages is timed yet.
+       fraction bits. The CORDIC stage meets 2.08 ns with 0.343 ns of slack
+       in ``make synth``. The multiplier stages are timed only inside the
+       tops, which have not been synthesized with the unit in them.
    * - A post-process with chan_scale or bias reads its vector lines again
        for every row, one scale and one bias line per source line.
      - The vectors of a post-process row can be far longer than the C
