@@ -334,27 +334,32 @@ module jm_ctrl_tb
       .axi_dma_b         (axi_dma_b)
   );
 
-  jm_ctrl_tb_seq u_seq (
+  jm_ctrl_tb_engine #(
+      .desc_t(jm_mm_desc_t)
+  ) u_seq (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cmd_seq_mm_valid  (cmd_seq_mm_valid),
-      .cmd_seq_mm_ready  (cmd_seq_mm_ready),
-      .cmd_seq_mm        (cmd_seq_mm),
-      .seq_cmd_done_valid(seq_cmd_done_valid),
-      .seq_cmd_done      (seq_cmd_done),
+      .cmd_eng_valid     (cmd_seq_mm_valid),
+      .cmd_eng_ready     (cmd_seq_mm_ready),
+      .cmd_eng_desc      (cmd_seq_mm),
+      .eng_cmd_done_valid(seq_cmd_done_valid),
+      .eng_cmd_done      (seq_cmd_done),
       .cmd_eng_abort     (cmd_eng_abort),
-      .seq_cmd_idle      (seq_cmd_idle)
+      .eng_cmd_idle      (seq_cmd_idle)
   );
 
-  jm_ctrl_tb_pp u_pp (
+  jm_ctrl_tb_engine #(
+      .desc_t(jm_pp_desc_t)
+  ) u_pp (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cmd_vpu_pp_valid  (cmd_vpu_pp_valid),
-      .cmd_vpu_pp_ready  (cmd_vpu_pp_ready),
-      .cmd_vpu_pp        (cmd_vpu_pp),
-      .vpu_cmd_done_valid(vpu_cmd_done_valid),
-      .vpu_cmd_done      (vpu_cmd_done),
-      .cmd_eng_abort     (cmd_eng_abort)
+      .cmd_eng_valid     (cmd_vpu_pp_valid),
+      .cmd_eng_ready     (cmd_vpu_pp_ready),
+      .cmd_eng_desc      (cmd_vpu_pp),
+      .eng_cmd_done_valid(vpu_cmd_done_valid),
+      .eng_cmd_done      (vpu_cmd_done),
+      .cmd_eng_abort     (cmd_eng_abort),
+      .eng_cmd_idle      ()
   );
 
   // watchdog
