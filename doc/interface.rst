@@ -427,7 +427,8 @@ row-major K x N: element (k, n) is at ``b_addr + k b_stride + n``, and with
 b_trans it is stored as N x K. E2M1 elements are packed two per byte, the
 even index in bits [3:0], along the stored row. C is row-major M x N with
 elements of 4 bytes (INT32, FP32), 2 bytes (BF16) or 1 byte (FP8, INT8).
-Batch b adds ``b x 64 x batch_stride`` to each base address. The block
+Batch b adds ``b x 64 x batch_stride`` to a_addr, b_addr and c_addr.
+Block scales and the vectors are shared by every batch. The block
 scale of A for row m and K block j is the byte at ``a_scale_addr + m
 ceil(K/32) + j``, and the scale of B for column n and K block j is at
 ``b_scale_addr + n ceil(K/32) + j``. The per-channel scale vector is N
@@ -443,15 +444,98 @@ and the row stride must hold a whole stored row (FIELD otherwise). With
 chan_scale or bias, vec_addr must be a multiple of the scratchpad line
 (FIELD otherwise). The
 extent of every scratchpad operand, scale and vector must lie inside the
-scratchpad (RANGE otherwise). The staging region is used for operands in
-memory and must lie inside the scratchpad and not overlap a scratchpad
-operand.
+scratchpad (RANGE otherwise). An operand in memory may start at any byte
+address and have any row stride, but its extent over all batches must end
+at or below 2^48 (FIELD otherwise).
 
 The design as built executes matmuls with A, B and C in the scratchpad,
 batch 1 and no transposes, with INT8 or UINT8 inputs, or with FP8 or E2M1
 inputs and block scales on either operand, and with every output format,
 channel scale, bias and function. It fails every other matmul with cause
 FIELD (doc/known_issues.rst).
+
+Staging region
+^^^^^^^^^^^^^^
+
+A, B and C in memory are moved through the staging region of the command
+(base S0, size S bytes). The region is ignored, and never checked, when
+a_mem, b_mem and c_mem are all 0. The sequencer reads a tile of A and a K
+group of B into staging buffers ahead of the passes that use them, and the
+drain writes a tile of C into a staging buffer from which it is stored.
+The contents of the region are undefined after the matmul.
+
+The buffer sizes follow from two powers of two, the tile height T (rows of
+M in one accumulator tile) and the group G (passes per K group). With K
+per pass Kp and the N tile Nt of the pass shape table (doc/units/feed.rst),
+element size e (1/2 byte for E2M1, 1 byte otherwise), output element size
+o and scratchpad line size L, each buffer is a stack of rows whose stride
+is the row size rounded up to at least L:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Present when
+     - Rows
+     - Row stride
+   * - A
+     - a_mem, a_trans 0
+     - T (one row of A each)
+     - max(G Kp e, L)
+   * - A
+     - a_mem, a_trans 1
+     - G Kp (one stored row each)
+     - max(T e, L)
+   * - B
+     - b_mem, b_trans 0
+     - G Kp
+     - max(Nt e, L)
+   * - B
+     - b_mem, b_trans 1
+     - Nt
+     - max(G Kp e, L)
+   * - C
+     - c_mem
+     - T
+     - max(Nt o, L)
+
+Each present buffer is held twice, and the six buffers are placed from S0
+upwards in the order A0, A1, B0, B1, C0, C1, each starting where the one
+before ends. The space needed is Need(T, G) = 2 (A + B + C) over the
+present buffers. T is the largest power of two from T_MIN to 512 with
+Need(T, 1) <= S that is not above M rounded up to a power of two (T_MIN if
+that is smaller), where T_MIN is 64 on the large build and 32 on the small
+build. G is then the largest of 1, 2, 4 and 8 with Need(T, G) <= S. All
+candidates are compared in parallel, so no division is made.
+
+Legality of the staging region, checked when an operand is in memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Cause
+   * - S < Need(T_MIN, 1), which includes S = 0
+     - FIELD
+   * - The region overlaps A, B or C in the scratchpad (each from the first
+       row of batch 0 to the end of the last row of the last batch), the
+       block scales of a scaled operand or the vectors of chan_scale and
+       bias
+     - FIELD
+   * - S0 + S is past the end of the scratchpad
+     - RANGE
+
+Because Need(T_MIN, 1) is at most 64 KiB on the large build and 8 KiB on
+the small build, one eighth of the scratchpad is always enough. As an
+example, INT8 inputs with A, B and C in memory and FP32 output need 48 KiB
+at T_MIN on the large build (two A buffers of 64 x 64 bytes, two B
+buffers of 64 x 64 bytes and two C buffers of 64 x 256 bytes).
+
+Operand reads use AXI ID 0x4 and C writes ID 0xC, as load and store
+commands do. A read response error on an operand read fails the matmul
+with READ_SLVERR or READ_DECERR, a write response error on a C write with
+WRITE_SLVERR or WRITE_DECERR, and ERR_ADDR holds the failing burst's
+address as issued.
 
 Post-process
 ~~~~~~~~~~~~

@@ -145,35 +145,14 @@ the cases where that choice would decide a result.
        The ordering rules name load, store and matmul only.
      - Ring order, as for the others. The tests store a post-process
        result only after the command and read a matmul's C only after it.
-   * - The smallest staging region for a matmul with operands in memory.
-       The specification gives no size rule.
-     - Any size of at least 1 KiB is legal, and size 0 fails with FIELD.
-       The tests give the staging region an eighth of the scratchpad, or
-       a quarter for K = 65,536.
-   * - The cause for a staging region outside the scratchpad or over a
-       scratchpad operand
-     - RANGE outside the scratchpad, FIELD for an overlap. Scales and
-       channel vectors count as scratchpad operands, and each batch of an
-       operand counts from its first row to the end of its last row. The
-       staging region is ignored when no operand is in memory.
-   * - Rules for an operand in memory. The alignment and stride rules name
-       scratchpad operands only.
-     - Any byte address and any row stride are legal. The extent over all
-       batches must not exceed 2^48 (FIELD otherwise), as for a load.
-   * - Block scales and channel vectors of a batched matmul. Batch b adds
-       its offset to "each base address".
-     - The batch offset applies to A, B and C only, and every batch uses
-       the same scales and vectors. The tests run batches without scales.
-   * - Contents of the staging region after a matmul with operands in
-       memory
-     - Undefined, and the tests never read them back.
    * - C rows or batches that overlap, possible with C in memory or a C
        batch stride shorter than a batch
      - Bytes written more than once are undefined.
-   * - Traffic classes of operand reads and C writes in memory
-     - Operand reads use ID 0x4 and C writes ID 0xC, and errors on them
-       give READ_* and WRITE_* causes. When both an operand read and a C
-       write would fail, the model reports the read.
+   * - The cause reported when both an operand read and a C write of one
+       matmul would fail
+     - The read. The sequencer reports the first failing request in the
+       order of its own DMA queue, which depends on timing, so the tests
+       fail at most one of the two.
 
 Timing
 ------
