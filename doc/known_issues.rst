@@ -360,6 +360,14 @@ Verification
        matmul at a time, so they do not yet reach concurrent dispatch.
        Their orderings are checked again once the region scoreboard is
        built.
+   * - ``conc_load_matmul_overlap``, ``dma_load_stream_rate``
+     - Fail on the small build (the large build was not run) and are
+       listed in ``dv/tests/known_failures.txt``. A load and an
+       independent matmul took 18,702 busy cycles together against 10,653
+       and 8,267 alone (bound 12,719), and 48 loads of 256 beats kept the
+       DMA read channel at 0.940 beats per cycle at latency 0 and 0.542 at
+       latency 200 (bound 0.95), because one load, store or matmul runs at
+       a time.
 
 Targets
 -------

@@ -152,7 +152,7 @@ void AxiMem::drive(AxiMasterIn& in) {
         mem.read(bus_base, r_beat_.rdata, bus_bytes_);
       } else {
         std::memset(r_beat_.rdata, 0, sizeof r_beat_.rdata);
-        error_events.push_back(ErrorEvent{burst.id, burst.addr, window, resp});
+        error_events.push_back(ErrorEvent{burst.id, burst.addr, window, resp, now_});
       }
       r_id_ = uint8_t(pick);
       r_held_ = true;
@@ -226,12 +226,17 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     if (out.arid == cfg.random_error_id) burst.random_error = chance(cfg.random_error_rate);
     reads_[out.arid & 15].push_back(burst);
     read_bursts++;
+    IdTraffic& traffic_of_id = traffic[out.arid & 15];
+    if (!traffic_of_id.seen) traffic_of_id.first_ar = now_;
+    traffic_of_id.seen = true;
     if (++outstanding_reads > kMaxOutstandingReads)
       violation("more than 64 reads outstanding");
     if (outstanding_reads > peak_reads) peak_reads = outstanding_reads;
   }
 
   if (in.rvalid && out.rready) {
+    traffic[r_id_].beats++;
+    traffic[r_id_].last_r = now_;
     auto& queue = reads_[r_id_];
     if (!queue.empty()) {
       Burst& burst = queue.front();
@@ -270,6 +275,7 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     auto& queue = b_queues_[b_resp_.id & 15];
     if (!queue.empty()) queue.pop_front();
     outstanding_writes--;
+    last_b = now_;
     b_held_ = false;
   }
 
@@ -315,7 +321,7 @@ void AxiMem::finish_write(uint64_t cycle) {
           if (w_queue_[beat].strobe >> lane & 1) mem.write8(bus_base + lane, w_queue_[beat].data[lane]);
       }
     } else {
-      error_events.push_back(ErrorEvent{burst.id, burst.addr, burst.addr, resp});
+      error_events.push_back(ErrorEvent{burst.id, burst.addr, burst.addr, resp, now_});
     }
     if (burst.id == kIdRecord)
       small_writes.push_back(WriteEvent{burst.id, burst.addr, uint8_t(burst.beats - 1),

@@ -73,6 +73,15 @@ struct ErrorEvent {
   uint64_t burst_addr;
   uint64_t beat_addr;
   uint8_t resp;
+  uint64_t cycle = 0;
+};
+
+// read traffic of one ID since the counters were last cleared
+struct IdTraffic {
+  bool seen = false;
+  uint64_t first_ar = 0;
+  uint64_t last_r = 0;
+  uint64_t beats = 0;
 };
 
 struct WriteEvent {
@@ -105,6 +114,8 @@ class AxiMem {
   uint32_t outstanding_writes = 0;
   uint32_t peak_reads = 0;
   uint32_t peak_writes = 0;
+  IdTraffic traffic[16];
+  uint64_t last_b = 0;
 
  private:
   struct Burst {
