@@ -58,7 +58,10 @@ The state of every test is in ``dv/tests/README.rst``.
        ``err_store_write``, ``err_fetch``, ``err_record``,
        ``err_signal_write``, ``err_random_reads``, ``abort_dma`` (small
        build); ``dr3_load_error_mem_waiter`` (the same with B and C in
-       memory, listed as a known failure); DMA unit test error phases
+       memory, listed as a known failure); ``dr3_error_array_busy`` (a
+       younger matmul in the array and a waiter behind it, listed as a
+       known failure until commands overlap); ``random_ring_errors``; DMA
+       unit test error phases
    * - DR-4
      - high
      - SLVERR on the write of command 7's record gives command 7 a second
@@ -171,7 +174,10 @@ The state of every test is in ``dv/tests/README.rst``.
        time, as built now, meets this trivially.
      - top-level ``err_younger_during_matmul`` (small build);
        ``dr14_mem_matmul_younger_error`` (A and C in memory, SLVERR
-       halfway through a younger load, listed as a known failure)
+       halfway through a younger load, listed as a known failure);
+       ``dr14_younger_error_in_flight`` (the error must arrive while the
+       matmul has rows left, listed as a known failure until commands
+       overlap)
    * - DR-15
      - medium
      - Large build, FP4 with scales, M = 2, K = 32. A pass covers four
@@ -193,7 +199,7 @@ The state of every test is in ``dv/tests/README.rst``.
        matmuls retire only after their last write response. The model
        and the random tests follow this rule.
      - top-level ``order_fence``, ``random_ring``,
-       ``random_ring_slow_memory`` (small build)
+       ``random_ring_slow_memory``, ``random_ring_errors`` (small build)
    * - DR-17
      - high
      - rst_n is pulsed on one engine while the interconnect keeps running
@@ -213,4 +219,5 @@ The state of every test is in ``dv/tests/README.rst``.
        pending drains are cancelled and both halves released before idle
        is reported.
      - ``make test-acc`` (six mid-tile aborts); top-level
-       ``abort_matmul`` (small build)
+       ``abort_matmul`` and ``dr18_abort_mid_tile`` (aborts at a quarter,
+       a half and three quarters of the first tile, small build)

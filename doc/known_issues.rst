@@ -360,6 +360,13 @@ Verification
        matmul at a time, so they do not yet reach concurrent dispatch.
        Their orderings are checked again once the region scoreboard is
        built.
+   * - ``dr14_younger_error_in_flight``, ``dr3_error_array_busy``
+     - Fail on the small build and are listed in
+       ``dv/tests/known_failures.txt``. Records, registers and memory match
+       the model, but the error response arrives before the younger matmul
+       starts (ACTIVE 0) or after the older one has finished, because one
+       load, store or matmul runs at a time, so the concurrent case of the
+       review is not reached.
    * - ``conc_load_matmul_overlap``, ``dma_load_stream_rate``
      - Fail on the small build (the large build was not run) and are
        listed in ``dv/tests/known_failures.txt``. A load and an

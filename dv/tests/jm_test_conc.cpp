@@ -1,41 +1,13 @@
 #include <algorithm>
 
 #include "jm_model_fp.h"
+#include "jm_test_follow.h"
 #include "jm_test_mm.h"
 #include "jm_test_pp.h"
 
 namespace jm {
 
 namespace {
-
-// steer the model through the records the design wrote, where timing decides the outcome
-void follow(Tb& tb, uint32_t first, uint32_t count) {
-  auto records = tb.dut_records(first, count);
-  for (uint32_t i = 0; i < count; i++) {
-    const Record& record = records[i];
-    uint32_t slot = (first + i) % tb.slots;
-    if (tb.model.head() != slot) break;
-    tb.check(record.slot == slot, "record at slot " + std::to_string(slot) + " names slot " +
-                                      std::to_string(record.slot));
-    if (record.status == kDone) {
-      tb.model.set_retire_limit(1);
-      tb.model.run();
-      tb.model.set_retire_limit(-1);
-    } else if (record.status == kAborted) {
-      tb.model.abort();
-      break;
-    } else {
-      tb.check(false, "record at slot " + std::to_string(slot) + " is " +
-                          status_name(record.status) + " during an abort");
-      break;
-    }
-  }
-}
-
-void clear_error(Tb& tb) {
-  tb.write_reg(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlClearError);
-  tb.write_reg(reg::kIntStatus, 0x3FF);
-}
 
 void slow_loads(Tb& tb) {
   tb.axi.cfg.max_latency = 120;
@@ -223,6 +195,190 @@ void load_error_waiter(Tb& tb, uint8_t flags) {
 JM_TEST(dr3_load_error_waiter) { load_error_waiter(tb, 0); }
 JM_TEST(dr3_load_error_mem_waiter) { load_error_waiter(tb, kMmBMem | kMmCMem); }
 
+namespace {
+
+uint64_t matmul_rows(const Tb& tb, const MatmulArgs& args) {
+  uint64_t passes = (args.k + tb.cfg.rows - 1) / tb.cfg.rows;
+  uint64_t n_tiles = (args.n + tb.cfg.cols - 1) / tb.cfg.cols;
+  return uint64_t(args.batch) * args.m * passes * n_tiles;
+}
+
+// ACTIVE when the first error response of the run arrives
+uint64_t active_at_error(Tb& tb, uint64_t max_cycles) {
+  size_t before = tb.axi.error_events.size();
+  uint64_t start = tb.cycle;
+  while (tb.axi.error_events.size() == before) {
+    if (tb.cycle - start > max_cycles) tb.fatal("no error response within " + std::to_string(max_cycles) + " cycles");
+    tb.tick();
+  }
+  return tb.read_counter(reg::kActiveLo);
+}
+
+// halt with nothing left on the master, checked as soon as HALTED reads 1
+void wait_halt_drained(Tb& tb, uint64_t max_cycles) {
+  tb.run_model();
+  tb.wait_status(reg::kStatusHalted, reg::kStatusHalted, max_cycles);
+  tb.check(tb.axi.outstanding_reads == 0 && tb.axi.outstanding_writes == 0,
+           "engine halted with " + std::to_string(tb.axi.outstanding_reads) + " reads and " +
+               std::to_string(tb.axi.outstanding_writes) + " writes outstanding");
+  tb.wait_idle(max_cycles);
+}
+
+void check_in_flight(Tb& tb, uint64_t active, uint64_t rows, const std::string& what) {
+  tb.note(what + " at ACTIVE " + std::to_string(active) + " of " + std::to_string(rows) + " rows");
+  tb.check(active > 0 && active < rows,
+           what + " outside the matmul (ACTIVE " + std::to_string(active) + " of " +
+               std::to_string(rows) + " rows), the case was not reached");
+}
+
+uint8_t record_status(const Tb& tb, uint16_t tag) {
+  for (const Record& record : tb.model.records)
+    if (record.tag == tag) return record.status;
+  return 0xFF;
+}
+
+}  // namespace
+
+// review case DR-14 with the scratchpad matmul running while a younger independent load fails:
+// the error must arrive while the matmul has rows left, and the matmul must still complete
+JM_TEST(dr14_younger_error_in_flight) {
+  start_engine(tb);
+  tb.axi.cfg.max_latency = 60;
+  tb.axi.cfg.rvalid_rate = 0.3;
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  uint32_t bad_bytes = 2048 * tb.cfg.bus_bytes;
+  tb.add_error(kErrorBase + bad_bytes - 1024, kErrorBase + bad_bytes, kIdDmaRead, kSlverr);
+  tb.mem_random(kErrorBase, bad_bytes);
+  MmSpace space(tb);
+  MmPlan plan = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, 512, 3 * c, 6 * r));
+  mm_run(tb, plan.loads, plan.work);
+  uint32_t free_spad = space.spad_take(bad_bytes);
+
+  tb.model.full_matmul = true;
+  uint64_t active_before = tb.read_counter(reg::kActiveLo);
+  uint64_t rows = matmul_rows(tb, plan.args);
+  std::vector<Cmd> ring = {plan.matmul, cmd_load_row(space.tag++, kErrorBase, free_spad, bad_bytes)};
+  ring = ring + plan.stores;
+  ring.push_back(cmd_signal(space.tag++, 3, 1));
+  ring.push_back(cmd_interrupt(space.tag++, 1));
+  tb.submit(ring);
+  uint64_t active = active_at_error(tb, budget(plan.work + bad_bytes / tb.cfg.bus_bytes * 4)) - active_before;
+  check_in_flight(tb, active, rows, "load error");
+  wait_halt_drained(tb, budget(plan.work));
+  tb.compare_with_model();
+  tb.check(record_status(tb, uint16_t(cmd_field(plan.matmul, 2, 2))) == kDone,
+           "the model did not complete the matmul");
+
+  // C must be whole, so the store cancelled above runs again
+  clear_error(tb);
+  mm_run(tb, plan.stores, plan.work);
+}
+
+// review case DR-3 with the array busy: a load fails while an independent younger matmul is in
+// the array and a matmul that reads its range waits behind it. The engine must stop the younger
+// matmul, drain, cancel, and then run matmuls on both accumulator halves correctly.
+JM_TEST(dr3_error_array_busy) {
+  start_engine(tb);
+  tb.axi.cfg.max_latency = 60;
+  tb.axi.cfg.rvalid_rate = 0.3;
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  MmSpace space(tb);
+  MmPlan waiter = space.plan(mm_shape(0, kFmtInt8, kFmtUint8, 512, c, 2 * r));
+  MmPlan running = space.plan(mm_shape(0, kFmtUint8, kFmtInt8, 600, 2 * c, 6 * r));
+  uint32_t other_bytes = 4096;
+  uint32_t other_spad = space.spad_take(other_bytes);
+  mm_run(tb, waiter.loads + running.loads, waiter.work + running.work);
+
+  uint32_t a_bytes = uint32_t(cmd_field(waiter.loads[0], 4, 4));
+  for (int round = 0; round < 2; round++) {
+    uint64_t bad_source = kErrorBase + 0x100000 * round;
+    tb.add_error(bad_source + a_bytes - 1024, bad_source + a_bytes, kIdDmaRead,
+                 round ? kDecerr : kSlverr);
+    tb.mem_random(bad_source, a_bytes);
+    uint64_t other_source = space.mem_take(other_bytes);
+    tb.mem_random(other_source, other_bytes);
+
+    tb.model.full_matmul = true;
+    uint64_t active_before = tb.read_counter(reg::kActiveLo);
+    std::vector<Cmd> ring = {
+        cmd_load_row(space.tag++, bad_source, uint32_t(waiter.args.a_addr), a_bytes),
+        cmd_matmul(space.tag++, running.args), cmd_matmul(space.tag++, waiter.args),
+        cmd_load_row(space.tag++, other_source, other_spad, other_bytes)};
+    ring = ring + waiter.stores + running.stores;
+    ring.push_back(cmd_signal(space.tag++, 6, 1));
+    ring.push_back(cmd_interrupt(space.tag++, 3));
+    tb.submit(ring);
+    uint64_t active =
+        active_at_error(tb, budget(running.work + a_bytes / tb.cfg.bus_bytes * 4)) - active_before;
+    check_in_flight(tb, active, matmul_rows(tb, running.args), "load error");
+    wait_halt_drained(tb, budget(running.work));
+    tb.compare_with_model();
+    tb.check(tb.model.halted(), "the model did not fail the load");
+
+    // the same work again without the error, with the younger matmul on both halves
+    clear_error(tb);
+    mm_run(tb, mm_ring(waiter) + std::vector<Cmd>{cmd_matmul(space.tag++, running.args)} + running.stores,
+           waiter.work + running.work);
+  }
+}
+
+// review case DR-18: abort part way through the first tile of a matmul on both halves, with a
+// load and a store in flight beside it, then two matmuls that need both halves
+JM_TEST(dr18_abort_mid_tile) {
+  start_engine(tb);
+  tb.axi.cfg.max_latency = 100;
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  MmSpace space(tb);
+  MmPlan plan = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, 1000, c, 8 * r));
+  uint32_t other_bytes = 8192;
+  uint32_t other_spad = space.spad_take(other_bytes);
+  mm_run(tb, plan.loads, plan.work);
+
+  uint64_t tile_rows = 512 * ((plan.args.k + r - 1) / r);
+  for (int round = 0; round < 3; round++) {
+    uint64_t other_source = space.mem_take(other_bytes);
+    tb.mem_random(other_source, other_bytes);
+    uint32_t first = tb.model.head();
+    tb.model.full_matmul = true;
+    std::vector<Cmd> ring = {cmd_matmul(space.tag++, plan.args),
+                             cmd_load_row(space.tag++, other_source, other_spad, other_bytes),
+                             cmd_store_row(space.tag++, space.dest_take(other_bytes), 0, other_bytes)};
+    ring = ring + plan.stores;
+    uint64_t active_before = tb.read_counter(reg::kActiveLo);
+    tb.submit(ring);
+
+    // abort at a quarter, a half and three quarters of the first tile
+    uint64_t target = tile_rows * (round + 1) / 4;
+    uint64_t start = tb.cycle;
+    uint64_t active = 0;
+    while ((active = tb.read_counter(reg::kActiveLo) - active_before) < target) {
+      if (tb.cycle - start > budget(plan.work)) tb.fatal("the matmul made no progress before the abort");
+      tb.tick(tb.random(5, 30));
+    }
+    tb.axil_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+    tb.note("abort at ACTIVE " + std::to_string(active) + " of a tile of " + std::to_string(tile_rows) +
+            " rows, " + std::to_string(tb.axi.outstanding_reads) + " reads and " +
+            std::to_string(tb.axi.outstanding_writes) + " writes outstanding");
+    tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(40000));
+    tb.check(tb.axi.outstanding_reads == 0 && tb.axi.outstanding_writes == 0,
+             "bursts outstanding after the abort completed");
+    uint64_t after = tb.read_counter(reg::kActiveLo) - active_before;
+    tb.check(after < tile_rows, "ACTIVE reached " + std::to_string(after) +
+                                    " after the abort, past the first tile of " +
+                                    std::to_string(tile_rows) + " rows");
+    follow_records(tb, first, uint32_t(ring.size()), false);
+    tb.model.abort();
+    tb.compare_with_model();
+    tb.write_reg(reg::kIntStatus, 0x3FF);
+
+    std::vector<Cmd> again = {cmd_matmul(space.tag++, plan.args), cmd_matmul(space.tag++, plan.args)};
+    mm_run(tb, again + plan.stores, 2 * plan.work);
+  }
+}
+
 // error responses on a matmul's operand prefetch with other commands in flight
 JM_TEST(err_mm_prefetch) {
   start_engine(tb);
@@ -331,7 +487,7 @@ void abort_ring(Tb& tb, const std::vector<Cmd>& ring, uint32_t delay) {
   tb.note("abort after " + std::to_string(delay) + " cycles with " + std::to_string(reads) +
           " reads and " + std::to_string(writes) + " writes outstanding");
   tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(40000));
-  follow(tb, first, uint32_t(ring.size()));
+  follow_records(tb, first, uint32_t(ring.size()), false);
   // an abort that finds the ring already retired still sets its interrupt bit
   tb.model.abort();
   tb.compare_with_model();

@@ -1,40 +1,8 @@
-#include "jm_test_util.h"
+#include "jm_test_follow.h"
 
 namespace jm {
 
 namespace {
-
-// steer the model through the records the design wrote, where timing decides the outcome
-void follow_records(Tb& tb, uint32_t first, uint32_t count) {
-  auto records = tb.dut_records(first, count);
-  for (uint32_t i = 0; i < count; i++) {
-    const Record& record = records[i];
-    uint32_t slot = (first + i) % tb.slots;
-    if (tb.model.head() != slot) break;
-    tb.check(record.slot == slot, "record at slot " + std::to_string(slot) + " names slot " +
-                                      std::to_string(record.slot));
-    if (record.status == kDone) {
-      tb.model.set_retire_limit(1);
-      tb.model.run();
-      tb.model.set_retire_limit(-1);
-    } else if (record.status == kFailed) {
-      tb.model.fail_head(record.cause);
-      break;
-    } else if (record.status == kAborted) {
-      tb.model.abort();
-      break;
-    } else {
-      tb.check(false, "record at slot " + std::to_string(slot) + " is " +
-                          status_name(record.status) + " with no failure before it");
-      break;
-    }
-  }
-}
-
-void clear_error(Tb& tb) {
-  tb.write_reg(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlClearError);
-  tb.write_reg(reg::kIntStatus, 0x3FF);
-}
 
 std::vector<Cmd> copy_ring(Tb& tb, uint32_t count, uint32_t bytes, uint64_t source, uint64_t dest) {
   std::vector<Cmd> cmds;
@@ -175,7 +143,7 @@ JM_TEST(err_random_reads) {
     tb.submit(cmds);
     tb.wait_status(reg::kStatusBusy, 0, budget(20000));
     tb.tick(50);
-    follow_records(tb, first, uint32_t(cmds.size()));
+    follow_records(tb, first, uint32_t(cmds.size()), true);
     tb.wait_idle(budget(200));
     tb.compare_with_model();
     clear_error(tb);
@@ -202,7 +170,7 @@ JM_TEST(abort_dma) {
     tb.axil_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
     tb.note("abort with " + std::to_string(outstanding) + " bursts outstanding");
     tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(20000));
-    follow_records(tb, first, uint32_t(cmds.size()));
+    follow_records(tb, first, uint32_t(cmds.size()), false);
     tb.compare_with_model();
     tb.check(tb.axi.outstanding_reads == 0 && tb.axi.outstanding_writes == 0,
              "bursts outstanding after the abort completed");
@@ -251,7 +219,7 @@ JM_TEST(abort_matmul) {
   tb.tick(mm.m * 3);
   tb.axil_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
   tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(20000));
-  follow_records(tb, 1, 1);
+  follow_records(tb, 1, 1, false);
   tb.compare_with_model();
   tb.write_reg(reg::kIntStatus, 0x3FF);
 

@@ -1,11 +1,12 @@
-#include "jm_test_util.h"
+#include "jm_test_follow.h"
 
 namespace jm {
 
 namespace {
 
-// every memory range is written by one command at most and never read back without a fence
-void random_ring(Tb& tb, uint32_t commands, uint32_t max_latency) {
+// Every memory range is written by one command at most and never read back without a fence.
+// With errors, one DMA read or write burst in 50 gets an error response.
+void random_ring(Tb& tb, uint32_t commands, uint32_t max_latency, bool errors = false) {
   start_engine(tb, 6);
   tb.axi.cfg.max_latency = max_latency;
   tb.axi.cfg.arready_rate = 0.5;
@@ -27,6 +28,7 @@ void random_ring(Tb& tb, uint32_t commands, uint32_t max_latency) {
   std::vector<Cmd> batch = {cmd_load_row(0xFFFF, source, 0, load_zone)};
   source += round_up(load_zone + 64, 4096);
   uint64_t work = load_zone / tb.cfg.bus_bytes;
+  uint32_t batches = 0;
   for (uint32_t i = 0; i < commands; i++) {
     uint16_t tag = uint16_t(tb.rng());
     uint32_t kind = tb.random(0, 99);
@@ -95,7 +97,25 @@ void random_ring(Tb& tb, uint32_t commands, uint32_t max_latency) {
       batch.push_back(cmd_interrupt(tag, uint8_t(tb.random(0, 7))));
     }
 
-    if (batch.size() >= 40 || i + 1 == commands) {
+    if ((batch.size() >= 40 || i + 1 == commands) && errors) {
+      uint32_t round = batches++;
+      tb.axi.cfg.random_error_id = round % 2 ? kIdDmaRead : kIdDmaWrite;
+      tb.axi.cfg.random_error_resp = round % 4 < 2 ? kSlverr : kDecerr;
+      tb.axi.cfg.random_error_rate = 0.02;
+      tb.axi.error_events.clear();
+      uint32_t first = tb.model.head();
+      tb.submit(batch);
+      tb.wait_status(reg::kStatusBusy, 0, budget(work + 2000) + 400 * max_latency);
+      follow_records(tb, first, uint32_t(batch.size()), true);
+      tb.wait_idle(budget(200));
+      tb.compare_with_model();
+      tb.note("commands " + std::to_string(first) + " on: " + std::to_string(tb.axi.error_events.size()) +
+              " error responses, " + (tb.model.halted() ? "halted at slot " + std::to_string(tb.model.reg_read(reg::kErrIndex)) : "no halt"));
+      if (tb.model.halted()) clear_error(tb);
+      for (uint32_t sem = 0; sem < 16; sem++) sem_total[sem] = tb.model.reg_read(reg::kSem0 + 4 * sem);
+      batch.clear();
+      work = 0;
+    } else if (batch.size() >= 40 || i + 1 == commands) {
       tb.submit(batch);
       batch.clear();
       tb.wait_idle(budget(work + 2000) + 400 * max_latency);
@@ -109,5 +129,6 @@ void random_ring(Tb& tb, uint32_t commands, uint32_t max_latency) {
 
 JM_TEST(random_ring) { random_ring(tb, tb.options.long_run ? 400 : 80, 20); }
 JM_TEST(random_ring_slow_memory) { random_ring(tb, tb.options.long_run ? 300 : 60, 200); }
+JM_TEST(random_ring_errors) { random_ring(tb, tb.options.long_run ? 600 : 240, 60, true); }
 
 }  // namespace jm
