@@ -13,6 +13,7 @@ module jm_feed_pick
     input logic [           16:0] pass_scale_stride,
     input logic [      DIM_W-1:0] pass_scale_items,
     input logic [            2:0] pass_scale_count,
+    input logic                   pass_scale_keep,
 
     input  logic                                   line_valid,
     output logic                                   line_pop,
@@ -20,7 +21,8 @@ module jm_feed_pick
 
     output logic                       out_valid,
     input  logic                       out_ready,
-    output logic [BLOCKS_MAX-1:0][7:0] out_scale
+    output logic [BLOCKS_MAX-1:0][7:0] out_scale,
+    output logic                       pass_done
 );
 
   localparam int unsigned LINE_BYTES = jm_spad_line_bytes(BUILD);
@@ -48,6 +50,8 @@ module jm_feed_pick
   line_t                          first_line;
   line_t                          end_line;
   logic                           active;
+  logic                           held;
+  logic                           stale_q;
   logic                           straddle;
   logic                           have_cur;
   logic                           have_both;
@@ -66,8 +70,10 @@ module jm_feed_pick
   assign end_line = end_addr[LINE_OFS_W+:LINE_ADDR_W];
   assign active = (item_q != pass_scale_items);
   assign straddle = (first_line != end_line);
-  assign have_cur = cur_valid_q && (cur_line_q == first_line);
-  assign have_both = have_cur || (prev_valid_q && (prev_line_q == first_line)
+  // lines held from an earlier tile are not used again
+  assign held = pass_scale_keep || !stale_q;
+  assign have_cur = held && cur_valid_q && (cur_line_q == first_line);
+  assign have_both = have_cur || (held && prev_valid_q && (prev_line_q == first_line)
       && cur_valid_q && (cur_line_q == end_line));
   assign fetch_only = straddle && !have_cur && !have_both;
 
@@ -91,6 +97,7 @@ module jm_feed_pick
   assign line_pop = active && line_valid && !flush
       && (fetch_only || (fire && !(straddle ? (have_both && !have_cur) : have_cur)));
   assign item_last = (item_q == pass_scale_items - 1'b1);
+  assign pass_done = fire && item_last;
 
   assign joined = {high_data, low_data};
 
@@ -113,20 +120,31 @@ module jm_feed_pick
       prev_valid_q <= 1'b0;
       cur_line_q <= '0;
       prev_line_q <= '0;
-    end else if (flush || (fire && item_last)) begin
+      stale_q <= 1'b1;
+    end else if (flush) begin
+      stale_q <= 1'b1;
       item_q <= '0;
       ofs_q <= '0;
       cur_valid_q <= 1'b0;
       prev_valid_q <= 1'b0;
     end else begin
-      if (fire) begin
+      // only the last line carries over to the next pass, as in the walker
+      if (fire && item_last) begin
+        item_q       <= '0;
+        ofs_q        <= '0;
+        stale_q      <= 1'b1;
+        prev_valid_q <= 1'b0;
+      end else if (fire) begin
         item_q <= item_q + 1'b1;
         ofs_q  <= ofs_q + addr_t'(pass_scale_stride);
+      end
+      if (line_pop && !(fire && item_last)) begin
+        stale_q <= 1'b0;
       end
       if (line_pop) begin
         cur_valid_q  <= 1'b1;
         cur_line_q   <= (fetch_only || !straddle) ? first_line : end_line;
-        prev_valid_q <= cur_valid_q;
+        prev_valid_q <= cur_valid_q && held && !(fire && item_last);
         prev_line_q  <= cur_line_q;
       end
     end

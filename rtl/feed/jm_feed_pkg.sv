@@ -7,6 +7,7 @@ package jm_feed_pkg;
 
   // travels with every line read from request to landing buffer
   typedef struct packed {
+    logic trans;
     logic scale;
     logic [FEED_OFS_W-1:0] offset;
   } jm_feed_meta_t;
@@ -29,6 +30,16 @@ package jm_feed_pkg;
     logic [16:0] blocks;
     blocks = (k_valid + 17'(BLOCK_K - 1)) >> $clog2(BLOCK_K);
     return (blocks > 17'(BLOCKS_MAX)) ? 3'(BLOCKS_MAX) : blocks[2:0];
+  endfunction
+
+  // line-wide blocks of a transposed A pass, the first one starts at the pass offset
+  function automatic logic [4:0] feed_tpose_blocks(jm_build_e build, logic fp4,
+                                                   logic [FEED_OFS_W-1:0] offset, logic [9:0] rows);
+    logic [11:0] span;
+    int unsigned line_log2;
+    line_log2 = $clog2(jm_spad_line_bytes(build)) + int'(fp4);
+    span = 12'(rows) + (12'(offset) << fp4) + ((12'd1 << line_log2) - 12'd1);
+    return 5'(span >> line_log2);
   endfunction
 
 endpackage

@@ -15,13 +15,17 @@ module jm_feed_walk
     input  logic [           16:0] pass_scale_stride,
     input  logic [      DIM_W-1:0] pass_scale_items,
     input  logic [            2:0] pass_scale_count,
+    input  logic                   pass_scale_keep,
     input  logic [SPAD_ADDR_W-1:0] pass_data_addr,
     // stride bits above the scratchpad size wrap out
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [   STRIDE_W-1:0] pass_data_stride,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [      DIM_W-1:0] pass_data_lines,
+    input  logic [            4:0] pass_data_blocks,
     input  logic                   pass_data_interleave,
+    input  logic                   pass_data_first,
+    input  logic                   pass_data_trans,
     output logic                   pass_done,
 
     output logic                                            req_valid,
@@ -40,20 +44,27 @@ module jm_feed_walk
   typedef logic [DIM_W-1:0] dim_t;
   typedef logic [LINE_ADDR_W-1:0] line_t;
 
-  dim_t  item_q;
-  logic  second_q;
+  dim_t item_q;
+  logic second_q;
   addr_t scale_ofs_q;
-  logic  last_valid_q;
+  logic last_valid_q;
+  logic stale_q;
   line_t last_line_q;
-  dim_t  line_q;
-  dim_t  pair_row_q;
-  logic  pair_upper_q;
+  dim_t line_q;
+  dim_t pair_row_q;
+  logic pair_upper_q;
   addr_t data_ofs_q;
+  logic [4:0] block_q;
+  addr_t block_ofs_q;
 
-  logic  scale_active;
-  logic  data_active;
-  logic  fire;
-  logic  last_req;
+  logic [4:0] data_blocks;
+  logic scale_left;
+  logic data_left;
+  logic block_last;
+  logic scale_active;
+  logic data_active;
+  logic fire;
+  logic last_req;
   // address bits above the scratchpad size wrap out
   /* verilator lint_off UNUSEDSIGNAL */
   addr_t scale_addr;
@@ -62,16 +73,20 @@ module jm_feed_walk
   /* verilator lint_on UNUSEDSIGNAL */
   line_t first_line;
   line_t end_line;
-  logic  straddle;
-  logic  need_first;
-  logic  scale_emit;
-  logic  scale_step;
-  logic  item_last;
+  logic straddle;
+  logic need_first;
+  logic scale_emit;
+  logic scale_step;
+  logic item_last;
   addr_t upper_ofs;
-  logic  pair_has_upper;
+  logic pair_has_upper;
 
-  assign scale_active = (item_q != pass_scale_items);
-  assign data_active = !scale_active && (line_q != pass_data_lines);
+  // scales ahead of data, or behind it for a transposed weight pass
+  assign data_blocks = (pass_data_lines == '0) ? '0 : pass_data_blocks;
+  assign scale_left = (item_q != pass_scale_items);
+  assign data_left = (block_q != data_blocks);
+  assign scale_active = scale_left && !(pass_data_first && data_left);
+  assign data_active = data_left && (pass_data_first || !scale_left);
 
   // scale groups of one to four bytes, a line already read for the group
   // before is not read again and a group that crosses a line reads both
@@ -80,13 +95,15 @@ module jm_feed_walk
   assign first_line = scale_addr[LINE_OFS_W+:LINE_ADDR_W];
   assign end_line = scale_end[LINE_OFS_W+:LINE_ADDR_W];
   assign straddle = (first_line != end_line);
-  assign need_first = !second_q && !(last_valid_q && (last_line_q == first_line));
+  assign need_first = !second_q && !(last_valid_q && (pass_scale_keep || !stale_q)
+      && (last_line_q == first_line));
   assign scale_emit = second_q || need_first || straddle;
   assign item_last = (item_q == pass_scale_items - 1'b1);
 
-  // data rows, split passes alternate row r with row r + R
+  // data rows, split passes alternate row r with row r + R, and each further
+  // block of a transposed pass starts one line on
   assign upper_ofs = addr_t'({pass_data_stride, ROWS_LOG2'(0)});
-  assign data_addr = pass_data_addr + data_ofs_q + (pair_upper_q ? upper_ofs : '0);
+  assign data_addr = pass_data_addr + block_ofs_q + data_ofs_q + (pair_upper_q ? upper_ofs : '0);
   assign pair_has_upper = (pair_row_q + dim_t'(ROWS)) < pass_data_lines;
 
   always_comb begin
@@ -97,6 +114,7 @@ module jm_feed_walk
     end else begin
       req_line = data_addr[LINE_OFS_W+:LINE_ADDR_W];
       req_meta.offset = FEED_OFS_W'(data_addr[LINE_OFS_W-1:0]);
+      req_meta.trans = pass_data_trans;
     end
   end
 
@@ -104,41 +122,71 @@ module jm_feed_walk
   assign fire = req_valid && req_ready;
   assign scale_step = pass_valid && !flush && scale_active
       && (scale_emit ? (fire && !(need_first && straddle)) : 1'b1);
-  assign last_req = scale_active ? (item_last && (pass_data_lines == '0)) :
-      (line_q == pass_data_lines - 1'b1);
-  assign pass_done = scale_active ? (scale_step && last_req) : ((fire && last_req)
-      || (pass_valid && !flush && !data_active));
+  assign block_last = (line_q == pass_data_lines - 1'b1);
+  assign last_req = scale_active ? (item_last && !data_left) :
+      (block_last && (block_q == data_blocks - 1'b1) && !scale_left);
+  assign pass_done = scale_active ? (scale_step && last_req) : data_active ? (fire && last_req) :
+      (pass_valid && !flush);
+
+  // the last scale line survives the pass, so that the next pass of the tile
+  // does not read it again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_line_q  <= '0;
+      stale_q      <= 1'b1;
+    end else if (flush) begin
+      last_valid_q <= 1'b0;
+      stale_q      <= 1'b1;
+    end else begin
+      if (scale_active && fire) begin
+        last_valid_q <= 1'b1;
+        last_line_q  <= req_line;
+      end
+      if (pass_done) begin
+        stale_q <= 1'b1;
+      end else if (scale_active && fire) begin
+        stale_q <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       item_q <= '0;
       second_q <= 1'b0;
       scale_ofs_q <= '0;
-      last_valid_q <= 1'b0;
-      last_line_q <= '0;
       line_q <= '0;
       pair_row_q <= '0;
       pair_upper_q <= 1'b0;
       data_ofs_q <= '0;
+      block_q <= '0;
+      block_ofs_q <= '0;
     end else if (flush || pass_done) begin
       item_q <= '0;
       second_q <= 1'b0;
       scale_ofs_q <= '0;
-      last_valid_q <= 1'b0;
       line_q <= '0;
       pair_row_q <= '0;
       pair_upper_q <= 1'b0;
       data_ofs_q <= '0;
+      block_q <= '0;
+      block_ofs_q <= '0;
     end else if (scale_active) begin
       if (fire) begin
-        last_valid_q <= 1'b1;
-        last_line_q <= req_line;
         second_q <= need_first && straddle;
       end
       if (scale_step) begin
         item_q <= item_q + 1'b1;
         scale_ofs_q <= scale_ofs_q + addr_t'(pass_scale_stride);
       end
+    end else if (fire && block_last) begin
+      line_q <= '0;
+      pair_row_q <= '0;
+      pair_upper_q <= 1'b0;
+      data_ofs_q <= '0;
+      block_q <= block_q + 1'b1;
+      block_ofs_q <= block_ofs_q + addr_t'(jm_spad_line_bytes(BUILD));
     end else if (fire) begin
       line_q <= line_q + 1'b1;
       if (pass_data_interleave && !pair_upper_q && pair_has_upper) begin

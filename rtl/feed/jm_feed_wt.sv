@@ -22,6 +22,11 @@ module jm_feed_wt
     input  logic          [jm_cfg#(BUILD)::LINE_BITS-1:0] line_data,
     input  jm_feed_meta_t                                 line_meta,
 
+    input  logic                                        tile_valid,
+    output logic                                        tile_free,
+    output logic [$clog2(jm_array_dim(BUILD))-1:0]      tile_row,
+    input  logic [        jm_array_dim(BUILD)-1:0][7:0] tile_data,
+
     input logic launch_go,
     input logic launch_bank,
     input logic launch_split,
@@ -58,6 +63,8 @@ module jm_feed_wt
 
   logic                           fp4;
   logic                           split;
+  logic                           trans;
+  logic                           plain_line;
   logic                           fp8_write;
   logic     [     DIM_W-1:0]      scale_items;
   logic                           scales_done;
@@ -76,6 +83,10 @@ module jm_feed_wt
   logic                           pick_line_pop;
   logic                           pick_out_valid;
   logic     [BLOCKS_MAX-1:0][7:0] pick_scale;
+  // the writer counts its groups itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           pick_pass_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   line_t                          first_line;
   line_t                          second_line;
@@ -86,11 +97,15 @@ module jm_feed_wt
   assign split = feed_split(BUILD, pass.a_fmt, pass.b_fmt);
   assign fp8_write = SMALL && feed_is_fp8(pass.b_fmt);
   assign paired = fp4 || split;
+  assign trans = pass.b_trans;
+
+  // lines of a transposed pass belong to the column buffer
+  assign plain_line = line_valid && !line_meta.trans;
 
   // B scales come first in the line stream of a pass
   assign scale_items = pass.b_scaled ? pass.n_valid : '0;
   assign scales_done = (item_q == scale_items);
-  assign pick_line_valid = pass_valid && !scales_done && line_valid;
+  assign pick_line_valid = pass_valid && !scales_done && plain_line;
 
   jm_feed_pick #(
       .BUILD(BUILD)
@@ -100,14 +115,16 @@ module jm_feed_wt
       .flush            (flush),
       .pass_scale_addr  (pass.b_scale_addr),
       .pass_scale_stride(pass.scale_stride),
-      .pass_scale_items (pass_valid ? scale_items : '0),
+      .pass_scale_items (pass_valid && !scales_done ? scale_items : '0),
       .pass_scale_count (feed_blocks(pass.k_valid)),
+      .pass_scale_keep  (!pass.first),
       .line_valid       (pick_line_valid),
       .line_pop         (pick_line_pop),
       .line_data        (line_data),
       .out_valid        (pick_out_valid),
       .out_ready        (1'b1),
-      .out_scale        (pick_scale)
+      .out_scale        (pick_scale),
+      .pass_done        (pick_pass_done)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,13 +162,16 @@ module jm_feed_wt
   assign first_live = paired && (first_idx < pass.k_valid);
   assign second_live = paired ? (second_idx < pass.k_valid) : (DIM_W'(row_q) < pass.k_valid);
   assign have_first = !first_live || hold_q;
-  assign hold_load = pass_valid && scales_done && !have_first && line_valid && !flush;
+  assign hold_load = pass_valid && !trans && scales_done && !have_first && plain_line && !flush;
   assign row_last = (row_q == ROW_IDX_W'(ROWS - 1));
 
-  assign go = pass_valid && scales_done && have_first && (!second_live || line_valid)
+  assign go = pass_valid && scales_done
+      && (trans ? tile_valid : (have_first && (!second_live || plain_line)))
       && pass_bank_free && rules_ok && !flush;
   assign pass_done = go && row_last;
-  assign line_pop = hold_load || (go && second_live) || pick_line_pop;
+  assign line_pop = hold_load || (go && !trans && second_live) || pick_line_pop;
+  assign tile_free = go && trans && row_last;
+  assign tile_row = row_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,7 +216,16 @@ module jm_feed_wt
       wt_next.row   = row_q;
       wt_next.b_fmt = pass.b_fmt;
       for (int n = 0; n < COLS; n++) begin
-        if (fp4) begin
+        if (trans && fp4) begin
+          wt_next.data[n][3:0] = (first_live && n_mask[n]) ? tile_data[n][3:0] : 4'h0;
+          wt_next.data[n][7:4] = (second_live && n_mask[n]) ? tile_data[n][7:4] : 4'h0;
+        end else if (trans && split && (n >= HALF_COLS)) begin
+          wt_next.data[n] = (second_live && n_mask[n-HALF_COLS]) ? tile_data[n] : 8'h00;
+        end else if (trans && split) begin
+          wt_next.data[n] = (first_live && n_mask[n]) ? tile_data[n] : 8'h00;
+        end else if (trans) begin
+          wt_next.data[n] = (second_live && n_mask[n]) ? tile_data[n] : 8'h00;
+        end else if (fp4) begin
           wt_next.data[n][3:0] = (first_live && n_mask[n]) ? first_line[n/2][4*(n%2)+:4] : 4'h0;
           wt_next.data[n][7:4] = (second_live && n_mask[n]) ? second_line[n/2][4*(n%2)+:4] : 4'h0;
         end else if (split && (n >= HALF_COLS)) begin
@@ -265,7 +294,8 @@ module jm_feed_wt
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_launch;
-  assign unused_launch = ^{launch_go, launch_bank, launch_split, fp8_write, line_meta};
+  assign unused_launch = ^{launch_go, launch_bank, launch_split, fp8_write, line_meta.scale,
+                           line_meta.offset};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
