@@ -50,6 +50,21 @@ void AxiMem::reset() {
   prev_w_pending_ = false;
 }
 
+uint32_t AxiMem::reads_in(uint64_t low, uint64_t high) const {
+  uint32_t count = 0;
+  for (const auto& queue : reads_)
+    for (const Burst& burst : queue) count += burst.addr >= low && burst.addr < high;
+  return count;
+}
+
+uint32_t AxiMem::writes_in(uint64_t low, uint64_t high) const {
+  uint32_t count = 0;
+  for (const Burst& burst : aw_queue_) count += burst.addr >= low && burst.addr < high;
+  for (const auto& queue : b_queues_)
+    for (const Response& response : queue) count += response.addr >= low && response.addr < high;
+  return count;
+}
+
 bool AxiMem::chance(double rate) {
   return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < rate;
 }
@@ -327,7 +342,7 @@ void AxiMem::finish_write(uint64_t cycle) {
       small_writes.push_back(WriteEvent{burst.id, burst.addr, uint8_t(burst.beats - 1),
                                         uint8_t(__builtin_ctz(burst.size)), w_queue_[0].strobe,
                                         resp});
-    b_queues_[burst.id & 15].push_back(Response{burst.id, resp, now_ + latency()});
+    b_queues_[burst.id & 15].push_back(Response{burst.id, resp, now_ + latency(), burst.addr});
     w_queue_.erase(w_queue_.begin(), w_queue_.begin() + have);
     aw_queue_.pop_front();
   }

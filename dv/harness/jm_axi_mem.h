@@ -101,6 +101,9 @@ class AxiMem {
   void clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycle);
   void reset();
   std::string state() const;
+  // bursts issued and not yet answered whose start address lies in [low, high)
+  uint32_t reads_in(uint64_t low, uint64_t high) const;
+  uint32_t writes_in(uint64_t low, uint64_t high) const;
 
   SparseMem mem;
   AxiMemCfg cfg;
@@ -136,6 +139,7 @@ class AxiMem {
     uint8_t id;
     uint8_t resp;
     uint64_t ready_cycle;
+    uint64_t addr;
   };
 
   uint64_t beat_addr(const Burst& burst, uint32_t beat) const;

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <functional>
 
 #include "jm_model_fp.h"
 #include "jm_test_follow.h"
@@ -474,17 +475,35 @@ JM_TEST(err_post_in_flight) {
 namespace {
 
 // abort a ring at a random point, follow the records, and check that nothing is left in flight
-void abort_ring(Tb& tb, const std::vector<Cmd>& ring, uint32_t delay) {
+// With a condition, the abort comes in a random one of the first 100 cycles in which it holds,
+// and delay bounds the wait for it.
+void abort_ring(Tb& tb, const std::vector<Cmd>& ring, uint32_t delay,
+                const std::function<bool()>& ready = nullptr) {
   uint32_t first = tb.model.head();
   tb.model.full_matmul = true;
   tb.submit(ring);
-  tb.tick(delay);
-  for (int wait = 0; wait < 3000 && tb.axi.outstanding_reads + tb.axi.outstanding_writes == 0; wait++)
-    tb.tick();
+  uint64_t start = tb.cycle;
+  if (ready) {
+    uint32_t skip = tb.random(0, 99);
+    while (!ready() || skip-- > 0) {
+      bool stopped = (tb.cycle - start) % 256 == 255 &&
+                     (tb.read_reg(reg::kStatus) & (reg::kStatusBusy | reg::kStatusHalted)) != reg::kStatusBusy;
+      if (stopped || tb.cycle - start > delay) {
+        tb.check(false, "the abort case was not reached before the engine " +
+                            std::string(stopped ? "stopped" : "ran out of cycles"));
+        break;
+      }
+      tb.tick();
+    }
+  } else {
+    tb.tick(delay);
+    for (int wait = 0; wait < 3000 && tb.axi.outstanding_reads + tb.axi.outstanding_writes == 0; wait++)
+      tb.tick();
+  }
   uint32_t reads = tb.axi.outstanding_reads;
   uint32_t writes = tb.axi.outstanding_writes;
   tb.axil_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
-  tb.note("abort after " + std::to_string(delay) + " cycles with " + std::to_string(reads) +
+  tb.note("abort after " + std::to_string(tb.cycle - start) + " cycles with " + std::to_string(reads) +
           " reads and " + std::to_string(writes) + " writes outstanding");
   tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(40000));
   follow_records(tb, first, uint32_t(ring.size()), false);
@@ -529,17 +548,33 @@ JM_TEST(abort_every_engine) {
     space.rewind();
     uint64_t work = 0;
     MmPlan resident = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, 4 * r, c, 2 * r));
+    uint64_t prefetch_low = space.mem_next;
     MmPlan streamed = space.plan(mm_shape(kMmAMem | kMmBMem | kMmCMem | kMmBTrans, kFmtE4m3,
                                           kFmtE4m3, 6 * r, 2 * c, 4 * r));
+    uint64_t prefetch_high = space.mem_next;
     work += resident.work + streamed.work;
     std::vector<Cmd> ring = resident.loads;
     ring.push_back(resident.matmul);
     ring.push_back(streamed.matmul);
-    ring = ring + post_of(space, resident, kPostRowMax, &work) + resident.stores;
+    uint64_t post_low = space.dest_next;
+    ring = ring + post_of(space, resident, kPostRowMax, &work);
+    uint64_t post_high = space.dest_next;
+    ring = ring + resident.stores;
+    uint64_t load_low = space.mem_next;
     ring.push_back(reload(space, resident.loads[1]));
+    uint64_t load_high = space.mem_next;
     ring.push_back(cmd_signal_mem(space.tag++, space.dest_take(64), 0x5EED0000u + round));
     ring.push_back(cmd_fence(space.tag++));
-    abort_ring(tb, ring, tb.random(200, uint32_t(std::min<uint64_t>(work, 40000))));
+
+    // loads, operand prefetch, C writes and stores all have bursts outstanding
+    auto every_engine = [&]() {
+      AxiMem& axi = tb.axi;
+      bool stores = axi.writes_in(resident.c_mem, resident.c_mem + resident.c_bytes) ||
+                    axi.writes_in(post_low, post_high);
+      return stores && axi.reads_in(load_low, load_high) && axi.reads_in(prefetch_low, prefetch_high) &&
+             axi.writes_in(streamed.c_mem, streamed.c_mem + streamed.c_bytes);
+    };
+    abort_ring(tb, ring, uint32_t(budget(work)), every_engine);
   }
   space.rewind();
   MmPlan plan = space.plan(mm_shape(kMmAMem | kMmCMem, kFmtInt8, kFmtInt8, 2 * r, c, 2 * r));
