@@ -1,5 +1,8 @@
+#include <algorithm>
 #include <cstdio>
 
+#include "jm_model_fp.h"
+#include "jm_test_mm.h"
 #include "jm_test_pp.h"
 
 namespace jm {
@@ -32,8 +35,36 @@ uint64_t operand_bytes(const Tb& tb, const PerfShape& s) {
          uint64_t(s.m) * round_up(s.n * out_bytes(s.out_fmt), line);
 }
 
+std::string percent(double value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%.1f%%", 100.0 * value);
+  return text;
+}
+
+struct Counters {
+  uint64_t cycles;
+  uint64_t active;
+  uint64_t model_active;
+};
+
+Counters counters(Tb& tb) {
+  return {tb.read_counter(reg::kCyclesLo), tb.read_counter(reg::kActiveLo), tb.model.active_rows};
+}
+
+// ACTIVE / CYCLES between two counter reads, with ACTIVE checked against the model
+double utilization(Tb& tb, const PerfShape& s, const Counters& before, const Counters& after) {
+  uint64_t cycles = after.cycles - before.cycles;
+  uint64_t active = after.active - before.active;
+  uint64_t want_active = after.model_active - before.model_active;
+  tb.check(active == want_active, "ACTIVE grew by " + std::to_string(active) + ", expected " +
+                                      std::to_string(want_active));
+  tb.note(shape_name(s) + ": ACTIVE " + std::to_string(active) + ", CYCLES " + std::to_string(cycles));
+  if (cycles == 0) return -1;
+  return double(active) / double(cycles);
+}
+
 // loads A and B, then times the matmul alone; returns ACTIVE / CYCLES or a negative value
-double measure(Flow& flow, const PerfShape& s) {
+double measure_spad(Flow& flow, const PerfShape& s) {
   Tb& tb = flow.tb;
   uint32_t line = tb.cfg.line_bytes;
   MatmulArgs mm;
@@ -55,71 +86,95 @@ double measure(Flow& flow, const PerfShape& s) {
   flow.load(uint32_t(mm.b_addr), b, s.n, mm.b_stride);
   if (!flow.run()) return -1;
 
-  uint64_t cycles_before = tb.read_counter(reg::kCyclesLo);
-  uint64_t active_before = tb.read_counter(reg::kActiveLo);
-  uint64_t model_active_before = tb.model.active_rows;
+  Counters before = counters(tb);
   uint64_t passes = (s.k + tb.cfg.rows - 1) / tb.cfg.rows;
   uint64_t n_tiles = (s.n + tb.cfg.cols - 1) / tb.cfg.cols;
   flow.add(cmd_matmul(flow.tag(), mm), 2 * uint64_t(s.m) * passes * n_tiles);
   bool done = flow.run();
-  uint64_t cycles = tb.read_counter(reg::kCyclesLo) - cycles_before;
-  uint64_t active = tb.read_counter(reg::kActiveLo) - active_before;
-  uint64_t want_active = tb.model.active_rows - model_active_before;
-  tb.check(active == want_active, "ACTIVE grew by " + std::to_string(active) + ", expected " +
-                                      std::to_string(want_active));
-  tb.note(shape_name(s) + ": ACTIVE " + std::to_string(active) + ", CYCLES " + std::to_string(cycles));
-  if (!done || cycles == 0) return -1;
-  return double(active) / double(cycles);
+  double result = utilization(tb, s, before, counters(tb));
+  return done ? result : -1;
 }
 
-std::string percent(double value) {
-  char text[32];
-  std::snprintf(text, sizeof text, "%.1f%%", 100.0 * value);
-  return text;
+// A, B and C in memory behind a fixed read and write latency, with no other backpressure
+double measure_memory(Tb& tb, const PerfShape& s, uint32_t latency) {
+  tb.axi.cfg.min_latency = latency;
+  tb.axi.cfg.max_latency = latency;
+  tb.axi.cfg.reorder = false;
+  tb.axi.cfg.arready_rate = 1.0;
+  tb.axi.cfg.awready_rate = 1.0;
+  tb.axi.cfg.wready_rate = 1.0;
+  tb.axi.cfg.rvalid_rate = 1.0;
+  tb.axi.cfg.bvalid_rate = 1.0;
+
+  // the whole scratchpad stages operands, less the 1 KiB that the size field cannot express
+  uint32_t staging_kib = std::min<uint32_t>(tb.cfg.spad_bytes / 1024, 1023);
+  MmSpace space(tb, staging_kib);
+  MmShape shape = mm_shape(kMmAMem | kMmBMem | kMmCMem, kFmtInt8, kFmtInt8, s.m, s.n, s.k);
+  shape.output = s.out_fmt;
+  MmPlan plan = space.plan(shape);
+
+  Counters before = counters(tb);
+  mm_run(tb, mm_ring(plan), plan.work);
+  return utilization(tb, s, before, counters(tb));
+}
+
+void measure_and_report(Tb& tb, const std::function<double()>& measure, const PerfShape& shape,
+                        const std::string& name, double target, const std::string& label) {
+  double result = -1;
+  try {
+    result = measure();
+  } catch (const TestFailure& failure) {
+    report(tb, name, "NOT_MEASURED", "-", shape_name(shape) + " failed: " + failure.what());
+    throw;
+  }
+  std::string figure = (result < 0 ? "-" : percent(result)) + "/" + percent(target);
+  if (result < 0 || tb.errors())
+    report(tb, name, "NOT_MEASURED", figure, shape_name(shape) + " did not complete or mismatched");
+  else
+    report(tb, name, result >= target ? "MET" : "MISS", figure, label);
 }
 
 }  // namespace
 
 JM_TEST(perf_gemm_512) {
-  const double target = 0.90;
   Flow flow(tb);
   PerfShape full = {512, 512, 512, kOutInt8};
-  bool fits = operand_bytes(tb, full) <= tb.cfg.spad_bytes;
-  std::string not_built = "the sequencer's memory operands (a_mem, b_mem) are not built";
-  if (!fits)
-    report(tb, "gemm_512_streamed", "NOT_MEASURED", "-",
-           "streaming the operands from memory without added latency needs them, " + not_built);
-  report(tb, "gemm_512_memory", "NOT_MEASURED", "-/80%",
-         "operands from memory at 200-cycle latency, " + not_built);
-
-  auto measure_and_report = [&](const PerfShape& shape, const std::string& name,
-                                const std::string& label) {
-    double utilization = -1;
-    try {
-      utilization = measure(flow, shape);
-    } catch (const TestFailure& failure) {
-      report(tb, name, "NOT_MEASURED", "-", shape_name(shape) + " failed: " + failure.what());
-      throw;
-    }
-    if (utilization < 0)
-      report(tb, name, "NOT_MEASURED", "-", shape_name(shape) + " did not complete");
-    else
-      report(tb, name, utilization >= target ? "MET" : "MISS", percent(utilization) + "/90%", label);
-  };
 
   // a shape with INT32 C that fits either build, reported under its own name
   PerfShape reduced = tb.cfg.build == 0 ? PerfShape{512, 256, 512, kOutInt32}
                                         : PerfShape{256, 128, 256, kOutInt32};
-  measure_and_report(reduced, "gemm_reduced_spad", "reduced shape " + shape_name(reduced) + ", not the target");
+  measure_and_report(
+      tb, [&] { return measure_spad(flow, reduced); }, reduced, "gemm_reduced_spad", 0.90,
+      "reduced shape " + shape_name(reduced) + ", not the target");
 
-  if (!fits) {
-    report(tb, "gemm_512_spad", "MISS", "-",
+  if (operand_bytes(tb, full) > tb.cfg.spad_bytes) {
+    report(tb, "gemm_512_spad", "MISS", "-/90.0%",
            "A, B and INT8 C of " + shape_name(full) + " take " +
                std::to_string(operand_bytes(tb, full) / 1024) + " KiB, the scratchpad holds " +
                std::to_string(tb.cfg.spad_bytes / 1024) + " KiB (DR-12)");
     return;
   }
-  measure_and_report(full, "gemm_512_spad", shape_name(full) + " with A, B and C in the scratchpad");
+  measure_and_report(
+      tb, [&] { return measure_spad(flow, full); }, full, "gemm_512_spad", 0.90,
+      shape_name(full) + " with A, B and C in the scratchpad");
+}
+
+JM_TEST(perf_gemm_512_memory) {
+  start_engine(tb);
+  PerfShape full = {512, 512, 512, kOutInt8};
+  measure_and_report(
+      tb, [&] { return measure_memory(tb, full, 200); }, full, "gemm_512_memory", 0.80,
+      shape_name(full) + " with A, B and C in memory at 200-cycle latency");
+}
+
+// The small build cannot hold the GEMM in its scratchpad, so the same GEMM streamed from memory
+// without added latency is printed beside the capacity miss. It is never the in-scratchpad figure.
+JM_TEST(perf_gemm_512_streamed) {
+  start_engine(tb);
+  PerfShape full = {512, 512, 512, kOutInt8};
+  measure_and_report(
+      tb, [&] { return measure_memory(tb, full, 1); }, full, "gemm_512_streamed", 0.90,
+      shape_name(full) + " streamed from memory with no added latency, not the in-scratchpad target");
 }
 
 }  // namespace jm

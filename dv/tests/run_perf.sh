@@ -12,8 +12,9 @@ mkdir -p "$folder/perf"
 
 for build in "$@"; do
   binary=$folder/top-$build/jm_top_tb
-  while read -r test seed; do
+  while read -r test seed only; do
     [[ -z "$test" || "$test" == \#* ]] && continue
+    [[ -n "$only" && "$only" != "$build" ]] && continue
     log=$folder/perf/$test-$build.log
     if [[ ! -x "$binary" ]]; then
       echo "PERF $build $test NOT_MEASURED - the $build testbench was not built" >> "$report"
