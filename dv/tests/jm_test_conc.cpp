@@ -584,7 +584,9 @@ JM_TEST(abort_every_engine) {
 namespace {
 
 // random rings of every command type, sized so that every command fits below the staging region
-void random_every(Tb& tb, uint32_t commands, bool full) {
+// With errors, one DMA read or write burst in 50 gets an error response, and the model follows
+// the records of the design.
+void random_every(Tb& tb, uint32_t commands, bool full, bool errors = false) {
   start_engine(tb, 6);
   tb.axi.cfg.max_latency = 60;
   tb.axi.cfg.arready_rate = 0.6;
@@ -597,6 +599,7 @@ void random_every(Tb& tb, uint32_t commands, bool full) {
                                 {kFmtE5m2, kFmtE5m2}, {kFmtE2m1, kFmtE2m1}};
   std::vector<Cmd> ring;
   uint64_t work = 0;
+  uint32_t batches = 0;
   uint32_t sem_total[16] = {};
   for (uint32_t i = 0; i < commands; i++) {
     uint32_t kind = tb.random(0, 99);
@@ -644,7 +647,27 @@ void random_every(Tb& tb, uint32_t commands, bool full) {
     } else {
       ring.push_back(cmd_interrupt(tag, uint8_t(tb.random(0, 7))));
     }
-    if (ring.size() >= 40 || i + 1 == commands) {
+    if ((ring.size() >= 40 || i + 1 == commands) && errors) {
+      tb.model.full_matmul = full;
+      tb.axi.cfg.random_error_id = batches % 2 ? kIdDmaRead : kIdDmaWrite;
+      tb.axi.cfg.random_error_resp = batches % 4 < 2 ? kSlverr : kDecerr;
+      tb.axi.cfg.random_error_rate = 0.02;
+      tb.axi.error_events.clear();
+      batches++;
+      uint32_t first = tb.model.head();
+      tb.submit(ring);
+      tb.wait_status(reg::kStatusBusy, 0, budget(work + 2000) + 400 * tb.axi.cfg.max_latency);
+      follow_records(tb, first, uint32_t(ring.size()), true);
+      tb.wait_idle(budget(200));
+      tb.compare_with_model();
+      tb.note("commands " + std::to_string(first) + " on: " + std::to_string(tb.axi.error_events.size()) +
+              " error responses, " +
+              (tb.model.halted() ? "halted at slot " + std::to_string(tb.model.reg_read(reg::kErrIndex)) : "no halt"));
+      if (tb.model.halted()) clear_error(tb);
+      for (uint32_t sem = 0; sem < 16; sem++) sem_total[sem] = tb.model.reg_read(reg::kSem0 + 4 * sem);
+      ring.clear();
+      work = 0;
+    } else if (ring.size() >= 40 || i + 1 == commands) {
       if (full) {
         mm_run(tb, ring, work + 2000);
       } else {
@@ -662,5 +685,6 @@ void random_every(Tb& tb, uint32_t commands, bool full) {
 
 JM_TEST(random_ring_every_command) { random_every(tb, tb.options.long_run ? 300 : 60, true); }
 JM_TEST(random_ring_built_commands) { random_every(tb, tb.options.long_run ? 300 : 60, false); }
+JM_TEST(random_ring_command_errors) { random_every(tb, tb.options.long_run ? 400 : 160, false, true); }
 
 }  // namespace jm

@@ -43,6 +43,9 @@ inline void follow_records(Tb& tb, uint32_t first, uint32_t count, bool failures
       tb.model.run();
       tb.model.set_retire_limit(-1);
     } else if (record.status == kFailed && failures_allowed) {
+      tb.check(record.cause >= kCauseReadSlverr && record.cause <= kCauseWriteDecerr,
+               "slot " + std::to_string(slot) + " FAILED with cause " + cause_name(record.cause) +
+                   " where only error responses were injected");
       tb.model.fail_head(record.cause);
       break;
     } else if (record.status == kAborted) {
