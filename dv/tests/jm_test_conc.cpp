@@ -4,6 +4,7 @@
 #include "jm_model_fp.h"
 #include "jm_test_follow.h"
 #include "jm_test_mm.h"
+#include "jm_test_order.h"
 #include "jm_test_pp.h"
 
 namespace jm {
@@ -668,6 +669,8 @@ void random_every(Tb& tb, uint32_t commands, bool full, bool errors = false) {
       ring.clear();
       work = 0;
     } else if (ring.size() >= 40 || i + 1 == commands) {
+      tb.model.full_matmul = full;
+      check_order_free(tb, ring);
       if (full) {
         mm_run(tb, ring, work + 2000);
       } else {

@@ -1,4 +1,5 @@
 #include "jm_test_follow.h"
+#include "jm_test_order.h"
 
 namespace jm {
 
@@ -116,6 +117,7 @@ void random_ring(Tb& tb, uint32_t commands, uint32_t max_latency, bool errors = 
       batch.clear();
       work = 0;
     } else if (batch.size() >= 40 || i + 1 == commands) {
+      check_order_free(tb, batch);
       tb.submit(batch);
       batch.clear();
       tb.wait_idle(budget(work + 2000) + 400 * max_latency);
