@@ -52,6 +52,18 @@ Limits of what is built
        per retired command.
      - A second record in flight could land after a failed one, and a
        resume at RING_HEAD would then give that command a second record.
+   * - A DMA row that is aligned differently in memory and in the
+       scratchpad loses up to one cycle (``make test-dma``: 0.986 R and
+       0.976 W beats per cycle for 2,001-byte rows on the large build,
+       where one line and one beat per cycle allow 0.992).
+     - The read engine writes the last partial line of such a row in a
+       cycle of its own. The write engine loss is measured but not traced
+       to its stage.
+   * - The DMA rates of ``make test-dma`` are measured with a scratchpad
+       that accepts every request, not behind the scratchpad arbiter.
+     - The feeder is served ahead of the DMA in every bank, so the DMA
+       rate during a matmul is the unit figure only where the feeder
+       leaves the bank free.
    * - Decode accepts at most one command every two cycles.
      - A decode stage moves only into an empty stage, which keeps the
        ready path from dispatch short.
@@ -315,9 +327,6 @@ Verification
        (``dv/mutants/retired.csv``). No new rows were drawn for it.
    * - Round-robin order among the scratchpad's non-feeder ports
      - Only the wait bound is checked, not the order itself.
-   * - Store done after the last write response, descriptors with a zero
-       count or length
-     - Correct by construction in the DMA, not tested.
    * - Subnormal block sums
      - Only 20 to 30 per seed occur in the array test, so subnormal
        rounding is lightly exercised end to end.

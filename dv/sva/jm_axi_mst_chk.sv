@@ -159,4 +159,41 @@ module jm_axi_mst_chk
   assert property (@(posedge clk) disable iff (!rst_n) w_bursts_ahead <= int'(W_LEAD_MAX))
   else $error("write data %0d bursts ahead of its address", w_bursts_ahead);
 
+  // the engine issues only its own IDs, and a response must match an outstanding burst of its ID
+  int reads_by_id[1<<AXI_ID_W];
+  int writes_by_id[1<<AXI_ID_W];
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+      m_axi_arid inside {AXI_ID_FETCH, AXI_ID_DMA_READ})
+  else $error("read ID 0x%h not used by the engine", m_axi_arid);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+      m_axi_awid inside {AXI_ID_RECORD, AXI_ID_DMA_WRITE})
+  else $error("write ID 0x%h not used by the engine", m_axi_awid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < (1 << AXI_ID_W); id++) begin
+        reads_by_id[id]  <= 0;
+        writes_by_id[id] <= 0;
+      end
+    end else begin
+      if (m_axi_rvalid) begin
+        assert (reads_by_id[m_axi_rid] > 0)
+        else $error("read data for ID 0x%h with no burst outstanding", m_axi_rid);
+      end
+      if (m_axi_bvalid) begin
+        assert (writes_by_id[m_axi_bid] > 0)
+        else $error("write response for ID 0x%h with no burst outstanding", m_axi_bid);
+      end
+      for (int id = 0; id < (1 << AXI_ID_W); id++) begin
+        reads_by_id[id] <= reads_by_id[id] +
+            int'(m_axi_arvalid && m_axi_arready && (m_axi_arid == AXI_ID_W'(id))) -
+            int'(m_axi_rvalid && m_axi_rready && m_axi_rlast && (m_axi_rid == AXI_ID_W'(id)));
+        writes_by_id[id] <= writes_by_id[id] +
+            int'(m_axi_awvalid && m_axi_awready && (m_axi_awid == AXI_ID_W'(id))) -
+            int'(m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_W'(id)));
+      end
+    end
+  end
+
 endmodule

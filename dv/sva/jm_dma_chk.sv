@@ -1,5 +1,6 @@
 module jm_dma_chk
   import jm_pkg::*;
+  import jm_dma_pkg::*;
 #(
     parameter jm_build_e BUILD = JM_BUILD_LARGE
 ) (
@@ -7,8 +8,21 @@ module jm_dma_chk
     input logic rst_n,
     input logic cmd_eng_abort,
     input logic dma_cmd_idle,
+    input logic cmd_dma_desc_valid,
+    input logic cmd_dma_desc_ready,
+    input jm_job_t cmd_dma_desc_job,
+    input logic seq_dma_desc_valid,
+    input logic seq_dma_desc_ready,
+    input jm_job_t seq_dma_desc_job,
     input logic dma_cmd_done_valid,
+    input jm_job_t dma_cmd_done_job,
     input logic dma_seq_done_valid,
+    input jm_job_t dma_seq_done_job,
+
+    input logic [DMA_QUEUES-1:0] queue_valid,
+    input logic [DMA_QUEUES-1:0] queue_engine,
+    input logic [DMA_QUEUES-1:0] queue_go,
+    input logic [DMA_QUEUES-1:0] order_in_ready,
 
     input logic         dma_axi_ar_valid,
     input logic         dma_axi_ar_ready,
@@ -165,5 +179,50 @@ module jm_dma_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_eng_abort |-> !dma_cmd_done_valid && !dma_seq_done_valid);
+
+  // every done belongs to the oldest accepted descriptor of its queue, loads and stores alike
+  jm_job_t cmd_jobs[$];
+  jm_job_t seq_jobs[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || cmd_eng_abort) begin
+      cmd_jobs.delete();
+      seq_jobs.delete();
+    end else begin
+      if (dma_cmd_done_valid) begin
+        assert (cmd_jobs.size() != 0 && cmd_jobs[0] == dma_cmd_done_job)
+        else $error("command queue done for slot %0d out of order", dma_cmd_done_job.slot);
+        if (cmd_jobs.size() != 0) void'(cmd_jobs.pop_front());
+      end
+      if (dma_seq_done_valid) begin
+        assert (seq_jobs.size() != 0 && seq_jobs[0] == dma_seq_done_job)
+        else $error("sequencer queue done for slot %0d out of order", dma_seq_done_job.slot);
+        if (seq_jobs.size() != 0) void'(seq_jobs.pop_front());
+      end
+      if (cmd_dma_desc_valid && cmd_dma_desc_ready) cmd_jobs.push_back(cmd_dma_desc_job);
+      if (seq_dma_desc_valid && seq_dma_desc_ready) seq_jobs.push_back(seq_dma_desc_job);
+    end
+  end
+
+  // a waiting command head is passed by at most DMA_SEQ_RUN sequencer grants of its engine
+  int passed_q;
+  logic cmd_waits;
+
+  assign cmd_waits = queue_valid[DMA_QUEUE_CMD] && order_in_ready[DMA_QUEUE_CMD] && !cmd_eng_abort &&
+      !queue_go[DMA_QUEUE_CMD];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= 0;
+    end else if (!cmd_waits) begin
+      passed_q <= 0;
+    end else if (queue_go[DMA_QUEUE_SEQ] &&
+                 (queue_engine[DMA_QUEUE_SEQ] == queue_engine[DMA_QUEUE_CMD])) begin
+      passed_q <= passed_q + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) passed_q <= int'(DMA_SEQ_RUN))
+  else $error("command head passed by %0d sequencer descriptors", passed_q);
 
 endmodule

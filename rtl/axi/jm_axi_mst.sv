@@ -82,19 +82,12 @@ module jm_axi_mst
   localparam int unsigned RD_COUNT_W = $clog2(AXI_MAX_READS + 1);
   localparam int unsigned WR_COUNT_W = $clog2(AXI_MAX_WRITES + 1);
   localparam int unsigned OWNER_COUNT_W = $clog2(AXI_MAX_WRITES + 1);
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
 
   // requester field of an ID
   localparam logic [1:0] SRC_FETCH = AXI_ID_FETCH[AXI_ID_W-1-:2];
   localparam logic [1:0] SRC_DMA_READ = AXI_ID_DMA_READ[AXI_ID_W-1-:2];
   localparam logic [1:0] SRC_RECORD = AXI_ID_RECORD[AXI_ID_W-1-:2];
   localparam logic [1:0] SRC_DMA_WRITE = AXI_ID_DMA_WRITE[AXI_ID_W-1-:2];
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    jm_axi_addr_t request;
-  } addr_beat_t;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -106,58 +99,46 @@ module jm_axi_mst
     logic [1:0] resp;
   } write_resp_t;
 
-  // read address arbitration
+  // read address
   logic rd_room;
-  logic ar_slice_ready;
-  logic ar_slice_valid;
-  addr_beat_t ar_slice_data;
-  addr_beat_t ar_out;
-  logic ar_pick_dma;
-  logic ar_last_dma_q;
   logic ar_grant;
+  logic ar_grant_dma;
   logic [RD_COUNT_W-1:0] rd_count_q;
   logic rd_done;
 
   assign rd_room = (rd_count_q != RD_COUNT_W'(AXI_MAX_READS));
-  assign ar_pick_dma = dma_axi_ar_valid && (!cmd_axi_ar_valid || !ar_last_dma_q);
-  assign ar_grant = rd_room && ar_slice_ready && (cmd_axi_ar_valid || dma_axi_ar_valid);
-  assign cmd_axi_ar_ready = rd_room && ar_slice_ready && !ar_pick_dma;
-  assign dma_axi_ar_ready = rd_room && ar_slice_ready && ar_pick_dma;
-  assign ar_slice_valid = ar_grant;
 
-  always_comb begin
-    ar_slice_data.id = ar_pick_dma ? AXI_ID_DMA_READ : AXI_ID_FETCH;
-    ar_slice_data.request = ar_pick_dma ? dma_axi_ar : cmd_axi_ar;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_last_dma_q <= 1'b0;
-    end else if (ar_grant) begin
-      ar_last_dma_q <= ar_pick_dma;
-    end
-  end
-
-  jm_axi_slice #(
-      .T(addr_beat_t)
-  ) u_ar_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ar_slice_valid),
-      .in_ready (ar_slice_ready),
-      .in_data  (ar_slice_data),
-      .out_valid(m_axi_arvalid),
-      .out_ready(m_axi_arready),
-      .out_data (ar_out)
+  jm_axi_addr #(
+      .CMD_ID(AXI_ID_FETCH),
+      .DMA_ID(AXI_ID_DMA_READ)
+  ) u_ar (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .room       (rd_room),
+      .grant      (ar_grant),
+      .grant_dma  (ar_grant_dma),
+      .cmd_valid  (cmd_axi_ar_valid),
+      .cmd_ready  (cmd_axi_ar_ready),
+      .cmd_request(cmd_axi_ar),
+      .dma_valid  (dma_axi_ar_valid),
+      .dma_ready  (dma_axi_ar_ready),
+      .dma_request(dma_axi_ar),
+      .m_id       (m_axi_arid),
+      .m_addr     (m_axi_araddr),
+      .m_len      (m_axi_arlen),
+      .m_size     (m_axi_arsize),
+      .m_burst    (m_axi_arburst),
+      .m_cache    (m_axi_arcache),
+      .m_prot     (m_axi_arprot),
+      .m_valid    (m_axi_arvalid),
+      .m_ready    (m_axi_arready)
   );
 
-  assign m_axi_arid = ar_out.id;
-  assign m_axi_araddr = ar_out.request.addr;
-  assign m_axi_arlen = ar_out.request.len;
-  assign m_axi_arsize = ar_out.request.size;
-  assign m_axi_arburst = AXI_BURST_INCR;
-  assign m_axi_arcache = AXI_CACHE_MODIFIABLE;
-  assign m_axi_arprot = 3'b000;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read data is routed by ID, so the read grant needs no owner record
+  logic unused_ar_grant;
+  assign unused_ar_grant = ar_grant_dma;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // read data return by ID
   logic r_slice_valid;
@@ -212,59 +193,41 @@ module jm_axi_mst
     end
   end
 
-  // write address arbitration
+  // write address
   logic wr_room;
-  logic aw_slice_ready;
-  logic aw_slice_valid;
-  addr_beat_t aw_slice_data;
-  addr_beat_t aw_out;
-  logic aw_pick_dma;
-  logic aw_last_dma_q;
   logic aw_grant;
+  logic aw_grant_dma;
   logic [WR_COUNT_W-1:0] wr_count_q;
   logic wr_done;
   logic owner_push_ready;
 
   assign wr_room = (wr_count_q != WR_COUNT_W'(AXI_MAX_WRITES)) && owner_push_ready;
-  assign aw_pick_dma = dma_axi_aw_valid && (!cmd_axi_aw_valid || !aw_last_dma_q);
-  assign aw_grant = wr_room && aw_slice_ready && (cmd_axi_aw_valid || dma_axi_aw_valid);
-  assign cmd_axi_aw_ready = wr_room && aw_slice_ready && !aw_pick_dma;
-  assign dma_axi_aw_ready = wr_room && aw_slice_ready && aw_pick_dma;
-  assign aw_slice_valid = aw_grant;
 
-  always_comb begin
-    aw_slice_data.id = aw_pick_dma ? AXI_ID_DMA_WRITE : AXI_ID_RECORD;
-    aw_slice_data.request = aw_pick_dma ? dma_axi_aw : cmd_axi_aw;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_last_dma_q <= 1'b0;
-    end else if (aw_grant) begin
-      aw_last_dma_q <= aw_pick_dma;
-    end
-  end
-
-  jm_axi_slice #(
-      .T(addr_beat_t)
-  ) u_aw_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (aw_slice_valid),
-      .in_ready (aw_slice_ready),
-      .in_data  (aw_slice_data),
-      .out_valid(m_axi_awvalid),
-      .out_ready(m_axi_awready),
-      .out_data (aw_out)
+  jm_axi_addr #(
+      .CMD_ID(AXI_ID_RECORD),
+      .DMA_ID(AXI_ID_DMA_WRITE)
+  ) u_aw (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .room       (wr_room),
+      .grant      (aw_grant),
+      .grant_dma  (aw_grant_dma),
+      .cmd_valid  (cmd_axi_aw_valid),
+      .cmd_ready  (cmd_axi_aw_ready),
+      .cmd_request(cmd_axi_aw),
+      .dma_valid  (dma_axi_aw_valid),
+      .dma_ready  (dma_axi_aw_ready),
+      .dma_request(dma_axi_aw),
+      .m_id       (m_axi_awid),
+      .m_addr     (m_axi_awaddr),
+      .m_len      (m_axi_awlen),
+      .m_size     (m_axi_awsize),
+      .m_burst    (m_axi_awburst),
+      .m_cache    (m_axi_awcache),
+      .m_prot     (m_axi_awprot),
+      .m_valid    (m_axi_awvalid),
+      .m_ready    (m_axi_awready)
   );
-
-  assign m_axi_awid = aw_out.id;
-  assign m_axi_awaddr = aw_out.request.addr;
-  assign m_axi_awlen = aw_out.request.len;
-  assign m_axi_awsize = aw_out.request.size;
-  assign m_axi_awburst = AXI_BURST_INCR;
-  assign m_axi_awcache = AXI_CACHE_MODIFIABLE;
-  assign m_axi_awprot = 3'b000;
 
   // write data follows the order of granted addresses
   logic owner_valid;
@@ -288,7 +251,7 @@ module jm_axi_mst
       .flush    (1'b0),
       .in_valid (aw_grant),
       .in_ready (owner_push_ready),
-      .in_data  (aw_pick_dma),
+      .in_data  (aw_grant_dma),
       .out_valid(owner_valid),
       .out_ready(owner_pop),
       .out_data (owner_dma),

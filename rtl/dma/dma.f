@@ -1,4 +1,5 @@
 rtl/dma/jm_dma_pkg.sv
+rtl/dma/jm_dma_intake.sv
 rtl/dma/jm_dma_agen.sv
 rtl/dma/jm_dma_rd_pack.sv
 rtl/dma/jm_dma_rd.sv

@@ -58,6 +58,8 @@ module jm_dma
   localparam int unsigned ENGINE_RD = 0;
   localparam int unsigned ENGINE_WR = 1;
   localparam int unsigned ORDER_CNT_W = $clog2(DMA_ORDER_DEPTH + 1);
+  localparam int unsigned HELD_CNT_W = $clog2(DMA_HELD_DEPTH + 1);
+  localparam int unsigned RUN_W = $clog2(DMA_SEQ_RUN + 1);
 
   logic abort;
 
@@ -69,11 +71,17 @@ module jm_dma
   logic seq_push_ready;
 
   logic [DMA_QUEUES-1:0] queue_engine;
+  logic [DMA_QUEUES-1:0] queue_want;
+  logic [DMA_QUEUES-1:0] queue_grant;
   logic [DMA_QUEUES-1:0] queue_go;
+  logic queue_conflict;
+  logic cmd_turn;
+  logic [ENGINES-1:0][RUN_W-1:0] seq_run_q;
   logic [ENGINES-1:0] engine_valid;
   logic [ENGINES-1:0] engine_ready;
   jm_dma_job_t [ENGINES-1:0] engine_job;
   logic [ENGINES-1:0] engine_done_valid;
+  logic [ENGINES-1:0] engine_done_ready;
   jm_dma_done_t [ENGINES-1:0] engine_done;
   logic [ENGINES-1:0] engine_idle;
 
@@ -83,12 +91,10 @@ module jm_dma
   logic [DMA_QUEUES-1:0] order_head;
   logic [DMA_QUEUES-1:0][ORDER_CNT_W-1:0] order_count;
 
-  logic [ENGINES-1:0][DMA_QUEUES-1:0] held_push;
-  logic [ENGINES-1:0][DMA_QUEUES-1:0] held_in_ready;
-  logic [ENGINES-1:0][DMA_QUEUES-1:0] held_valid;
-  logic [ENGINES-1:0][DMA_QUEUES-1:0] held_pop;
-  jm_done_t [ENGINES-1:0][DMA_QUEUES-1:0] held_head;
-  logic [ENGINES-1:0][DMA_QUEUES-1:0][ORDER_CNT_W-1:0] held_count;
+  logic [ENGINES-1:0] held_valid;
+  logic [ENGINES-1:0] held_pop;
+  jm_dma_done_t [ENGINES-1:0] held_head;
+  logic [ENGINES-1:0][HELD_CNT_W-1:0] held_count;
 
   logic [DMA_QUEUES-1:0] queue_done_valid;
   jm_done_t [DMA_QUEUES-1:0] queue_done;
@@ -131,17 +137,23 @@ module jm_dma
       .count    (queue_count[DMA_QUEUE_SEQ])
   );
 
-  // dispatch, the sequencer queue first, each queue only from its head
+  // dispatch from the queue heads, the sequencer queue first unless the command head's turn has come
   always_comb begin
+    for (int unsigned queue = 0; queue < DMA_QUEUES; queue++) begin
+      queue_engine[queue] = queue_head[queue].store;
+      queue_want[queue]   = queue_valid[queue] && !abort && order_in_ready[queue];
+    end
+    queue_conflict = queue_want[DMA_QUEUE_SEQ] && queue_want[DMA_QUEUE_CMD] &&
+        (queue_engine[DMA_QUEUE_SEQ] == queue_engine[DMA_QUEUE_CMD]);
+    cmd_turn = (seq_run_q[queue_engine[DMA_QUEUE_CMD]] == RUN_W'(DMA_SEQ_RUN));
+    queue_grant[DMA_QUEUE_SEQ] = queue_want[DMA_QUEUE_SEQ] && !(queue_conflict && cmd_turn);
+    queue_grant[DMA_QUEUE_CMD] = queue_want[DMA_QUEUE_CMD] && !(queue_conflict && !cmd_turn);
+
     engine_valid = '0;
     engine_job = '0;
     queue_go = '0;
     for (int unsigned queue = 0; queue < DMA_QUEUES; queue++) begin
-      queue_engine[queue] = queue_head[queue].store;
-    end
-    for (int queue = DMA_QUEUES - 1; queue >= 0; queue--) begin
-      if (queue_valid[queue] && !abort && order_in_ready[queue] &&
-          !engine_valid[queue_engine[queue]]) begin
+      if (queue_grant[queue]) begin
         engine_valid[queue_engine[queue]] = 1'b1;
         engine_job[queue_engine[queue]] = '{
             source: jm_dma_queue_e'(queue),
@@ -154,6 +166,22 @@ module jm_dma
 
   assign queue_pop = queue_go;
 
+  // sequencer grants that passed a waiting command head, per engine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_run_q <= '0;
+    end else begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        if (abort || (queue_go[DMA_QUEUE_CMD] && (queue_engine[DMA_QUEUE_CMD] == engine[0]))) begin
+          seq_run_q[engine] <= '0;
+        end else if (queue_go[DMA_QUEUE_SEQ] && queue_conflict &&
+                     (queue_engine[DMA_QUEUE_SEQ] == engine[0])) begin
+          seq_run_q[engine] <= seq_run_q[engine] + 1'b1;
+        end
+      end
+    end
+  end
+
   jm_dma_rd #(
       .BUILD(BUILD)
   ) u_rd (
@@ -164,6 +192,7 @@ module jm_dma
       .job_ready        (engine_ready[ENGINE_RD]),
       .job              (engine_job[ENGINE_RD]),
       .done_valid       (engine_done_valid[ENGINE_RD]),
+      .done_ready       (engine_done_ready[ENGINE_RD]),
       .done             (engine_done[ENGINE_RD]),
       .idle             (engine_idle[ENGINE_RD]),
       .dma_axi_ar_valid (dma_axi_ar_valid),
@@ -187,6 +216,7 @@ module jm_dma
       .job_ready          (engine_ready[ENGINE_WR]),
       .job                (engine_job[ENGINE_WR]),
       .done_valid         (engine_done_valid[ENGINE_WR]),
+      .done_ready         (engine_done_ready[ENGINE_WR]),
       .done               (engine_done[ENGINE_WR]),
       .idle               (engine_idle[ENGINE_WR]),
       .dma_axi_aw_valid   (dma_axi_aw_valid),
@@ -223,33 +253,32 @@ module jm_dma
         .count    (order_count[queue])
     );
 
-    // completions held until their queue reaches them
-    for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-      assign held_push[engine][queue] = engine_done_valid[engine] &&
-          (engine_done[engine].source == jm_dma_queue_e'(queue));
-
-      jm_fifo #(
-          .T(jm_done_t),
-          .DEPTH(DMA_ORDER_DEPTH)
-      ) u_held_fifo (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .flush    (1'b0),
-          .in_valid (held_push[engine][queue]),
-          .in_ready (held_in_ready[engine][queue]),
-          .in_data  (engine_done[engine].done),
-          .out_valid(held_valid[engine][queue]),
-          .out_ready(held_pop[engine][queue]),
-          .out_data (held_head[engine][queue]),
-          .count    (held_count[engine][queue])
-      );
-
-      assign held_pop[engine][queue] = order_pop[queue] && (order_head[queue] == engine[0]);
-    end
-
-    assign order_pop[queue] = order_valid[queue] && held_valid[order_head[queue]][queue];
+    assign order_pop[queue] = order_valid[queue] && held_valid[order_head[queue]] &&
+        (held_head[order_head[queue]].source == jm_dma_queue_e'(queue));
     assign queue_done_valid[queue] = order_pop[queue] && !abort;
-    assign queue_done[queue] = held_head[order_head[queue]][queue];
+    assign queue_done[queue] = held_head[order_head[queue]].done;
+  end
+
+  // completions of each engine, in its own order, until their queue reaches them
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    jm_fifo #(
+        .T(jm_dma_done_t),
+        .DEPTH(DMA_HELD_DEPTH)
+    ) u_held_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (engine_done_valid[engine]),
+        .in_ready (engine_done_ready[engine]),
+        .in_data  (engine_done[engine]),
+        .out_valid(held_valid[engine]),
+        .out_ready(held_pop[engine]),
+        .out_data (held_head[engine]),
+        .count    (held_count[engine])
+    );
+
+    assign held_pop[engine] = held_valid[engine] &&
+        order_pop[held_head[engine].source] && (order_head[held_head[engine].source] == engine[0]);
   end
 
   assign dma_cmd_done_valid = queue_done_valid[DMA_QUEUE_CMD];
@@ -262,7 +291,7 @@ module jm_dma
   /* verilator lint_off UNUSED */
   // occupancy is checked by the bound fifo checkers
   logic unused_status;
-  assign unused_status = ^{queue_count, order_count, held_count, held_in_ready};
+  assign unused_status = ^{queue_count, order_count, held_count};
   /* verilator lint_on UNUSED */
 
 endmodule

@@ -70,6 +70,7 @@ module jm_dma_agen
   logic out_load;
   logic step;
   logic stop;
+  logic finish;
   logic desc_accept;
   logic [BOUND_W-1:0] cursor_low;
   logic [BOUND_W-1:0] bound_last;
@@ -93,7 +94,8 @@ module jm_dma_agen
   assign out_load = !out_valid_q || burst_ready;
   assign stop = empty_q || abort || (fail_valid && (fail_seq == seq_q));
   assign step = busy_q && out_load;
-  assign job_ready = !busy_q;
+  assign finish = stop || (row_done && last_row1 && last_row2);
+  assign job_ready = !busy_q || (step && finish);
   assign desc_accept = job_valid && job_ready;
   assign busy = busy_q || out_valid_q;
 
@@ -166,11 +168,11 @@ module jm_dma_agen
       row_last_ofs_q <= job.row_bytes - 1'b1;
       count1_last_q <= job.count1 - 1'b1;
       count2_last_q <= job.count2 - 1'b1;
-      mem_stride1_q <= AXI_ADDR_W'($signed(job.mem_stride1));
-      mem_stride2_q <= AXI_ADDR_W'($signed(job.mem_stride2));
+      mem_stride1_q <= AXI_ADDR_W'(job.mem_stride1);
+      mem_stride2_q <= AXI_ADDR_W'(job.mem_stride2);
       spad_stride1_q <= job.spad_stride1[SPAD_AW-1:0];
       spad_stride2_q <= job.spad_stride2[SPAD_AW-1:0];
-    end else if (step && (stop || (row_done && last_row1 && last_row2))) begin
+    end else if (step && finish) begin
       busy_q <= 1'b0;
     end
   end

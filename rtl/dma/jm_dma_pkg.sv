@@ -1,9 +1,15 @@
 package jm_dma_pkg;
   import jm_pkg::*;
 
-  localparam int unsigned DMA_SEQ_W = 6;
   localparam int unsigned DMA_QUEUES = 2;
-  localparam int unsigned DMA_ORDER_DEPTH = 16;
+  // descriptors between intake and done, per engine and per queue
+  localparam int unsigned DMA_INFLIGHT = 96;
+  localparam int unsigned DMA_ORDER_DEPTH = 96;
+  localparam int unsigned DMA_HELD_DEPTH = 8;
+  // sequence numbers must stay unique across every descriptor in flight
+  localparam int unsigned DMA_SEQ_W = $clog2(DMA_INFLIGHT) + 1;
+  // sequencer grants of one engine before a waiting command descriptor goes first
+  localparam int unsigned DMA_SEQ_RUN = 4;
 
   // queue index carried with a descriptor
   typedef enum logic {

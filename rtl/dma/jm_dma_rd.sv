@@ -13,6 +13,7 @@ module jm_dma_rd
     input  jm_dma_job_t job,
 
     output logic         done_valid,
+    input  logic         done_ready,
     output jm_dma_done_t done,
     output logic         idle,
 
@@ -34,22 +35,16 @@ module jm_dma_rd
   typedef dcfg::burst_t burst_t;
   typedef dcfg::rd_meta_t rd_meta_t;
 
-  localparam int unsigned INFLIGHT_DEPTH = DMA_QUEUES * DMA_ORDER_DEPTH;
   localparam int unsigned META_DEPTH = AXI_MAX_READS;
   localparam int unsigned OUT_CNT_W = $clog2(AXI_MAX_READS + 1);
 
-  typedef struct packed {
-    jm_dma_queue_e source;
-    jm_job_t job;
-  } owner_t;
-
-  logic [DMA_SEQ_W-1:0] seq_q;
-  logic agen_job_ready;
-  logic owner_in_ready;
-  logic owner_valid;
-  owner_t owner_head;
-  logic [$clog2(INFLIGHT_DEPTH+1)-1:0] owner_count;
-  logic accept;
+  logic desc_valid;
+  logic desc_ready;
+  jm_dma_desc_t desc;
+  logic [DMA_SEQ_W-1:0] desc_seq;
+  jm_dma_queue_e owner_source;
+  jm_job_t owner_job;
+  logic intake_busy;
 
   logic burst_valid;
   logic burst_ready;
@@ -82,32 +77,20 @@ module jm_dma_rd
   logic pack_done_valid;
   jm_done_t pack_done;
 
-  // descriptor intake
-  assign job_ready = agen_job_ready && owner_in_ready;
-  assign accept = job_valid && job_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_q <= '0;
-    end else if (accept) begin
-      seq_q <= seq_q + 1'b1;
-    end
-  end
-
-  jm_fifo #(
-      .T(owner_t),
-      .DEPTH(INFLIGHT_DEPTH)
-  ) u_owner_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (accept),
-      .in_ready (owner_in_ready),
-      .in_data  ({job.source, job.desc.job}),
-      .out_valid(owner_valid),
-      .out_ready(pack_done_valid),
-      .out_data (owner_head),
-      .count    (owner_count)
+  jm_dma_intake u_intake (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_valid   (job_valid),
+      .job_ready   (job_ready),
+      .job         (job),
+      .desc_valid  (desc_valid),
+      .desc_ready  (desc_ready),
+      .desc        (desc),
+      .desc_seq    (desc_seq),
+      .retire      (pack_done_valid),
+      .owner_source(owner_source),
+      .owner_job   (owner_job),
+      .busy        (intake_busy)
   );
 
   jm_dma_agen #(
@@ -116,10 +99,10 @@ module jm_dma_rd
   ) u_agen (
       .clk        (clk),
       .rst_n      (rst_n),
-      .job_valid  (job_valid && owner_in_ready),
-      .job_ready  (agen_job_ready),
-      .job        (job.desc),
-      .job_seq    (seq_q),
+      .job_valid  (desc_valid),
+      .job_ready  (desc_ready),
+      .job        (desc),
+      .job_seq    (desc_seq),
       .abort      (abort),
       .fail_valid (fail_valid),
       .fail_seq   (fail_seq),
@@ -237,6 +220,7 @@ module jm_dma_rd
       .spad_dma_wr_ready(spad_dma_wr_ready),
       .dma_spad_wr      (dma_spad_wr),
       .done_valid       (pack_done_valid),
+      .done_ready       (done_ready),
       .done             (pack_done),
       .hold_issue       (hold_issue),
       .fail_valid       (fail_valid),
@@ -247,17 +231,17 @@ module jm_dma_rd
   // completion with the owner of the oldest descriptor
   always_comb begin
     done_valid = pack_done_valid;
-    done.source = owner_head.source;
+    done.source = owner_source;
     done.done = pack_done;
-    done.done.job = owner_head.job;
+    done.done.job = owner_job;
   end
 
-  assign idle = !owner_valid && !agen_busy;
+  assign idle = !intake_busy && !agen_busy;
 
   /* verilator lint_off UNUSED */
   // occupancy is checked by the bound fifo checkers
   logic unused_counts;
-  assign unused_counts = ^{owner_count, meta_count, addr_count, addr_valid, burst.lines_none,
+  assign unused_counts = ^{meta_count, addr_count, addr_valid, burst.lines_none,
       burst.line_first, burst.line_last};
   /* verilator lint_on UNUSED */
 

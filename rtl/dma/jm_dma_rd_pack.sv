@@ -22,6 +22,7 @@ module jm_dma_rd_pack
     output jm_cfg#(BUILD)::spad_req_t dma_spad_wr,
 
     output logic     done_valid,
+    input  logic     done_ready,
     output jm_done_t done,
 
     output logic                 hold_issue,
@@ -126,6 +127,7 @@ module jm_dma_rd_pack
   out_t out_entry;
   logic out_valid;
   logic out_pop;
+  logic out_free;
   out_t out_head;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
@@ -351,9 +353,11 @@ module jm_dma_rd_pack
       .count    (out_count)
   );
 
-  assign dma_spad_wr_valid = out_valid && out_head.write;
+  // a completion waits for room in the ordering stage, and its line write waits with it
+  assign out_free = !out_head.done || done_ready;
+  assign dma_spad_wr_valid = out_valid && out_head.write && out_free;
   assign dma_spad_wr = out_head.req;
-  assign out_pop = out_valid && (!out_head.write || spad_dma_wr_ready);
+  assign out_pop = out_valid && out_free && (!out_head.write || spad_dma_wr_ready);
 
   always_comb begin
     done_valid = out_pop && out_head.done;

@@ -13,6 +13,7 @@ module jm_dma_wr
     input  jm_dma_job_t job,
 
     output logic         done_valid,
+    input  logic         done_ready,
     output jm_dma_done_t done,
     output logic         idle,
 
@@ -41,26 +42,21 @@ module jm_dma_wr
   typedef dcfg::line_span_t line_span_t;
   typedef dcfg::wr_beat_t wr_beat_t;
 
-  localparam int unsigned INFLIGHT_DEPTH = DMA_QUEUES * DMA_ORDER_DEPTH;
   localparam int unsigned LINE_ADDR_W = dcfg::LINE_ADDR_W;
   localparam int unsigned LINE_BITS = jm_spad_line_bytes(BUILD) * 8;
   // seven large lines cover issue, the four-cycle read latency and the pop, so one line per cycle holds
   localparam int unsigned LINE_DEPTH = 4096 / LINE_BITS - 1;
   localparam int unsigned CREDIT_W = $clog2(LINE_DEPTH + 1);
-  localparam int unsigned PLAN_DEPTH = 4;
+  // a burst waits in the plan for about eight cycles of line reads, so one-beat bursts need eight entries
+  localparam int unsigned PLAN_DEPTH = 8;
 
-  typedef struct packed {
-    jm_dma_queue_e source;
-    jm_job_t job;
-  } owner_t;
-
-  logic [DMA_SEQ_W-1:0] seq_q;
-  logic agen_job_ready;
-  logic owner_in_ready;
-  logic owner_valid;
-  owner_t owner_head;
-  logic [$clog2(INFLIGHT_DEPTH+1)-1:0] owner_count;
-  logic accept;
+  logic desc_valid;
+  logic desc_ready;
+  jm_dma_desc_t desc;
+  logic [DMA_SEQ_W-1:0] desc_seq;
+  jm_dma_queue_e owner_source;
+  jm_job_t owner_job;
+  logic intake_busy;
 
   logic burst_valid;
   logic burst_ready;
@@ -106,32 +102,20 @@ module jm_dma_wr
   logic buf_done_valid;
   jm_done_t buf_done;
 
-  // descriptor intake
-  assign job_ready = agen_job_ready && owner_in_ready;
-  assign accept = job_valid && job_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_q <= '0;
-    end else if (accept) begin
-      seq_q <= seq_q + 1'b1;
-    end
-  end
-
-  jm_fifo #(
-      .T(owner_t),
-      .DEPTH(INFLIGHT_DEPTH)
-  ) u_owner_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (accept),
-      .in_ready (owner_in_ready),
-      .in_data  ({job.source, job.desc.job}),
-      .out_valid(owner_valid),
-      .out_ready(buf_done_valid),
-      .out_data (owner_head),
-      .count    (owner_count)
+  jm_dma_intake u_intake (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_valid   (job_valid),
+      .job_ready   (job_ready),
+      .job         (job),
+      .desc_valid  (desc_valid),
+      .desc_ready  (desc_ready),
+      .desc        (desc),
+      .desc_seq    (desc_seq),
+      .retire      (buf_done_valid),
+      .owner_source(owner_source),
+      .owner_job   (owner_job),
+      .busy        (intake_busy)
   );
 
   jm_dma_agen #(
@@ -140,10 +124,10 @@ module jm_dma_wr
   ) u_agen (
       .clk        (clk),
       .rst_n      (rst_n),
-      .job_valid  (job_valid && owner_in_ready),
-      .job_ready  (agen_job_ready),
-      .job        (job.desc),
-      .job_seq    (seq_q),
+      .job_valid  (desc_valid),
+      .job_ready  (desc_ready),
+      .job        (desc),
+      .job_seq    (desc_seq),
       .abort      (abort),
       .fail_valid (fail_valid),
       .fail_seq   (fail_seq),
@@ -303,6 +287,7 @@ module jm_dma_wr
       .axi_dma_b_ready (axi_dma_b_ready),
       .axi_dma_b       (axi_dma_b),
       .done_valid      (buf_done_valid),
+      .done_ready      (done_ready),
       .done            (buf_done),
       .fail_valid      (fail_valid),
       .fail_seq        (fail_seq)
@@ -311,17 +296,17 @@ module jm_dma_wr
   // completion with the owner of the oldest descriptor
   always_comb begin
     done_valid = buf_done_valid;
-    done.source = owner_head.source;
+    done.source = owner_source;
     done.done = buf_done;
-    done.done.job = owner_head.job;
+    done.done.job = owner_job;
   end
 
-  assign idle = !owner_valid && !agen_busy;
+  assign idle = !intake_busy && !agen_busy;
 
   /* verilator lint_off UNUSED */
   // occupancy is checked by the bound fifo checkers
   logic unused_counts;
-  assign unused_counts = ^{owner_count, span_count, plan_count, line_count, line_in_ready};
+  assign unused_counts = ^{span_count, plan_count, line_count, line_in_ready};
   /* verilator lint_on UNUSED */
 
 endmodule

@@ -25,6 +25,7 @@ module jm_dma_wr_buf
     input  jm_axi_b_t axi_dma_b,
 
     output logic     done_valid,
+    input  logic     done_ready,
     output jm_done_t done,
 
     output logic                 fail_valid,
@@ -95,6 +96,7 @@ module jm_dma_wr_buf
   track_t track_in;
   logic track_valid;
   logic track_pop;
+  logic track_free;
   track_t track_head;
   logic [$clog2(TRACK_DEPTH+1)-1:0] track_count;
   logic b_take;
@@ -180,9 +182,9 @@ module jm_dma_wr_buf
   assign dma_axi_aw_valid = aw_valid_q;
   assign dma_axi_aw = aw_q;
 
-  // data side, a slot streams once its own AW has been accepted
+  // data side, a slot streams from the cycle its own AW is accepted, so W never leads AW
   assign w_free = !w_valid_q || dma_axi_w_ready;
-  assign w_blocked = aw_valid_q && (aw_slot_q == w_ptr_q);
+  assign w_blocked = aw_valid_q && !dma_axi_aw_ready && (aw_slot_q == w_ptr_q);
   assign w_send = sending_q[w_ptr_q] && send_data_q[w_ptr_q] && !w_blocked && w_free;
   assign w_release = sending_q[w_ptr_q] &&
       (!send_data_q[w_ptr_q] || (w_send && (AXI_LEN_W'(w_index_q) == slot_meta_q[w_ptr_q].len)));
@@ -266,9 +268,10 @@ module jm_dma_wr_buf
       .count    (track_count)
   );
 
-  assign axi_dma_b_ready = track_valid && track_head.response;
+  assign track_free = !track_head.desc_end || done_ready;
+  assign axi_dma_b_ready = track_valid && track_head.response && track_free;
   assign b_take = axi_dma_b_valid && axi_dma_b_ready;
-  assign track_pop = track_valid && (!track_head.response || axi_dma_b_valid);
+  assign track_pop = track_valid && track_free && (!track_head.response || axi_dma_b_valid);
 
   always_comb begin
     status_now = status_q;

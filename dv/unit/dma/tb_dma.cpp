@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -39,6 +40,11 @@ static constexpr uint8_t kCauseReadSlverr = 4;
 static constexpr uint8_t kCauseReadDecerr = 5;
 static constexpr uint8_t kCauseWriteSlverr = 6;
 static constexpr uint8_t kCauseWriteDecerr = 7;
+// cycles a burst adds to the memory latency between its request and the reuse of its credit
+static constexpr uint64_t kRoundTrip = 8;
+static constexpr double kRateFloor = 0.95;
+// sequencer descriptors granted ahead of a waiting command descriptor
+static constexpr int kSeqRun = 4;
 
 struct Desc {
   uint16_t slot = 0;
@@ -75,6 +81,7 @@ struct WriteBurst {
 struct Response {
   uint64_t due;
   uint8_t resp;
+  uint64_t addr;
 };
 
 struct SpadReturn {
@@ -94,6 +101,52 @@ struct Knobs {
   int latency_min = 10;
   int latency_max = 300;
   int error_pages = 0;
+};
+
+// beats of one channel between its first and last beat
+struct BeatWindow {
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint64_t beats = 0;
+  void add(uint64_t cycle) {
+    if (beats == 0) first = cycle;
+    last = cycle;
+    beats++;
+  }
+  double rate() const { return beats ? static_cast<double>(beats) / static_cast<double>(last - first + 1) : 0.0; }
+};
+
+struct RateCase {
+  const char *name;
+  int queue;
+  bool store;
+  bool mix;
+  uint32_t row;
+  uint32_t count1;
+  uint64_t mem_stride;
+  uint64_t mem_gap;
+  uint64_t mem_offset;
+  uint32_t spad_offset;
+  int descriptors;
+  uint64_t latency;
+};
+
+enum class Abort { kNone, kAtCycle, kWhenBusy };
+
+// address range of one descriptor, and whether a burst of it has been seen
+struct Watch {
+  uint64_t low;
+  uint64_t high;
+  int queue;
+  bool seen;
+};
+
+// port_bound is the rate allowed by one scratchpad line and one bus beat per cycle
+struct RateResult {
+  double read;
+  double write;
+  uint64_t cycles;
+  double port_bound;
 };
 
 class Bench {
@@ -119,8 +172,9 @@ class Bench {
                 static_cast<unsigned long long>(stats_descriptors_), static_cast<unsigned long long>(stats_failing_),
                 static_cast<unsigned long long>(stats_store_failing_),
                 static_cast<unsigned long long>(stats_bytes_), static_cast<unsigned long long>(stats_aborts_));
-    std::printf("  %llu cycles with a descriptor offered during an abort\n",
-                static_cast<unsigned long long>(stats_offered_in_abort_));
+    std::printf("  %llu cycles with a descriptor offered during an abort, %llu aborts with both engines busy\n",
+                static_cast<unsigned long long>(stats_offered_in_abort_),
+                static_cast<unsigned long long>(stats_busy_aborts_));
   }
   uint64_t cycle() const { return cycle_; }
 
@@ -153,6 +207,12 @@ class Bench {
       Desc desc;
       bool store = (rng_() % 2) == 1;
       if (!make_desc(store, store ? store_next : load_next, desc)) continue;
+      if (rng_() % 16 == 0) {
+        int field = static_cast<int>(rng_() % 3);
+        if (field == 0) desc.row = 0;
+        if (field == 1) desc.count1 = 0;
+        if (field == 2) desc.count2 = 0;
+      }
       apply_reference(desc);
       made++;
       failing += desc.error;
@@ -163,12 +223,102 @@ class Bench {
     stats_descriptors_ += made;
     stats_failing_ += failing;
     stats_bytes_ += bytes;
-    uint64_t abort_at = with_abort ? cycle_ + 20 + rng_() % 1500 : ~0ull;
+    run_pending(with_abort ? Abort::kAtCycle : Abort::kNone);
+  }
+
+  // large loads and stores on both queues, aborted once both engines have bursts outstanding
+  void run_abort_busy_phase() {
+    Knobs knobs;
+    knobs.latency_min = 150;
+    knobs.latency_max = 250;
+    knobs_ = knobs;
+    set_error_pages(0);
+    uint64_t load_next = 0;
+    uint64_t store_next = 0;
+    for (int i = 0; i < 8; i++) {
+      Desc desc;
+      desc.slot = next_slot_++;
+      desc.store = (i % 2) == 1;
+      desc.row = 16384 + static_cast<uint32_t>(rng_() % 4096);
+      uint64_t &next = desc.store ? store_next : load_next;
+      desc.mem = kMemBase + (desc.store ? kMemHalf : 0) + next + rng_() % 64;
+      desc.spad = static_cast<uint32_t>((desc.store ? kSpadHalf : 0) + next / 4 + rng_() % 64);
+      next += 4 * (desc.row + 128);
+      apply_reference(desc);
+      stats_descriptors_++;
+      pending_[(i / 2) % 2].push_back(desc);
+    }
+    uint64_t before = stats_busy_aborts_;
+    run_pending(Abort::kWhenBusy);
+    if (stats_busy_aborts_ == before) fail("abort phase never saw both engines busy");
+  }
+
+  // both queues full of one direction, checking the order in which their first bursts leave
+  void run_priority_phase(bool store) {
+    Knobs knobs;
+    knobs.ar_ready = knobs.r_valid = knobs.aw_ready = knobs.w_ready = knobs.b_valid = 100;
+    knobs.spad_wr_ready = knobs.spad_rd_ready = knobs.desc_valid = 100;
+    knobs.latency_min = knobs.latency_max = 100;
+    knobs_ = knobs;
+    set_error_pages(0);
+    watch_.clear();
+    first_order_.clear();
+    for (int i = 0; i < 25; i++) {
+      Desc desc;
+      desc.slot = next_slot_++;
+      desc.store = store;
+      desc.row = 2048;
+      desc.mem = kMemBase + (store ? kMemHalf : 0) + static_cast<uint64_t>(i) * 8192;
+      desc.spad = (store ? kSpadHalf : 0) + static_cast<uint32_t>(i) * 2048;
+      apply_reference(desc);
+      stats_descriptors_++;
+      int queue = (i % 5 == 4) ? 0 : 1;
+      pending_[queue].push_back(desc);
+      watch_.push_back({desc.mem & ~static_cast<uint64_t>(kBusBytes - 1), desc.mem + desc.row, queue, false});
+    }
+    run_pending(Abort::kNone);
+    int run = 0;
+    int longest = 0;
+    for (size_t i = 0; i < first_order_.size(); i++) {
+      if (first_order_[i] == 1) {
+        run++;
+        longest = std::max(longest, run);
+      } else {
+        run = 0;
+      }
+    }
+    if (first_order_.size() != watch_.size()) fail("priority phase lost a descriptor");
+    if (first_order_.empty() || first_order_[0] != 1) fail("sequencer queue not served first");
+    if (longest != kSeqRun) {
+      fail("sequencer run of " + std::to_string(longest) + " ahead of a waiting command, expected " +
+           std::to_string(kSeqRun));
+    }
+    watch_.clear();
+  }
+
+  void watch_burst(uint64_t addr) {
+    for (auto &watch : watch_) {
+      if (!watch.seen && addr >= watch.low && addr < watch.high) {
+        watch.seen = true;
+        first_order_.push_back(watch.queue);
+      }
+    }
+  }
+
+  // descriptors are offered until every one is done, or dropped by an abort
+  void run_pending(Abort mode) {
+    b_seen_.clear();
+    uint64_t abort_at = mode == Abort::kAtCycle ? cycle_ + 20 + rng_() % 1500 : ~0ull;
+    bool armed = mode == Abort::kWhenBusy;
     uint64_t start = cycle_;
     bool aborting = false;
     int idle_cycles = 0;
     while (true) {
-      if (cycle_ == abort_at) {
+      bool both_busy = reads_outstanding_ >= 4 && writes_outstanding_ >= 2 && !expected_[0].empty() &&
+                       !expected_[1].empty();
+      if (cycle_ == abort_at || (armed && both_busy)) {
+        if (both_busy) stats_busy_aborts_++;
+        armed = false;
         aborting = true;
         stats_aborts_++;
         top_->engine_abort = 1;
@@ -200,28 +350,54 @@ class Bench {
     compare_images();
   }
 
-  // one long transfer at fixed latency with no backpressure
-  double run_rate(bool store, uint32_t bytes, uint64_t latency, int count = 1) {
+  // back-to-back descriptors at fixed latency with no backpressure
+  RateResult run_rate(const RateCase &rate) {
     Knobs knobs;
     knobs.ar_ready = knobs.r_valid = knobs.aw_ready = knobs.w_ready = knobs.b_valid = 100;
     knobs.spad_wr_ready = knobs.spad_rd_ready = knobs.desc_valid = 100;
-    knobs.latency_min = knobs.latency_max = static_cast<int>(latency);
+    knobs.latency_min = knobs.latency_max = static_cast<int>(rate.latency);
     knobs_ = knobs;
     set_error_pages(0);
-    for (int i = 0; i < count; i++) {
+    b_seen_.clear();
+    uint64_t mem_next[2] = {0, 0};
+    uint32_t spad_next[2] = {0, 0};
+    uint64_t port_beats = 0;
+    uint64_t port_cycles = 0;
+    for (int i = 0; i < rate.descriptors; i++) {
       Desc desc;
       desc.slot = next_slot_++;
-      desc.store = store;
-      desc.row = bytes;
-      desc.mem = kMemBase + (store ? kMemHalf : 0) + static_cast<uint64_t>(i) * bytes;
-      desc.spad = (store ? kSpadHalf : 0) + static_cast<uint32_t>(i) * bytes;
+      desc.store = rate.mix ? (i % 2 == 1) : rate.store;
+      desc.row = rate.row;
+      desc.count1 = rate.count1;
+      desc.mem_stride1 = rate.mem_stride;
+      desc.spad_stride1 = rate.row;
+      uint64_t mem_span = static_cast<uint64_t>(rate.count1 - 1) * rate.mem_stride + rate.row;
+      uint32_t spad_span = rate.count1 * rate.row;
+      int side = desc.store ? 1 : 0;
+      desc.mem = kMemBase + (desc.store ? kMemHalf : 0) + rate.mem_offset + mem_next[side];
+      desc.spad = (desc.store ? kSpadHalf : 0) + rate.spad_offset + spad_next[side];
+      mem_next[side] += (mem_span + rate.mem_gap + 1023) / 1024 * 1024;
+      spad_next[side] += spad_span;
+      if (mem_next[side] > kMemHalf || spad_next[side] + rate.spad_offset > kSpadHalf) {
+        fail(std::string("rate case ") + rate.name + " does not fit the memory window");
+        break;
+      }
       apply_reference(desc);
-      pending_[0].push_back(desc);
+      pending_[rate.queue].push_back(desc);
+      for (uint32_t i1 = 0; i1 < desc.count1; i1++) {
+        uint64_t mem = desc.mem + i1 * desc.mem_stride1;
+        uint64_t spad = desc.spad + i1 * desc.spad_stride1;
+        uint64_t beats = (mem % kBusBytes + desc.row + kBusBytes - 1) / kBusBytes;
+        uint64_t lines = (spad % kLineBytes + desc.row + kLineBytes - 1) / kLineBytes;
+        port_beats += beats;
+        port_cycles += std::max(beats, lines);
+      }
     }
-    first_beat_ = last_beat_ = 0;
-    beats_ = 0;
+    read_window_ = BeatWindow();
+    write_window_ = BeatWindow();
     uint64_t start = cycle_;
-    while (!pending_[0].empty() || !expected_[0].empty() || !top_->idle) {
+    while (!pending_[0].empty() || !pending_[1].empty() || !expected_[0].empty() || !expected_[1].empty() ||
+           !top_->idle) {
       tick();
       if (cycle_ - start > 1000000) {
         fail("watchdog: rate run did not finish");
@@ -230,7 +406,8 @@ class Bench {
       }
     }
     compare_images();
-    return static_cast<double>(beats_) / static_cast<double>(last_beat_ - first_beat_ + 1);
+    double port_bound = static_cast<double>(port_beats) / static_cast<double>(std::max<uint64_t>(1, port_cycles));
+    return {read_window_.rate(), write_window_.rate(), cycle_ - start, port_bound};
   }
 
  private:
@@ -276,6 +453,15 @@ class Bench {
     if (rng_() % 3 == 0) {
       src1 = desc.row;
       src2 = desc.row * desc.count1;
+    }
+
+    // memory strides are unsigned, scratchpad strides wrap and may step backwards
+    if (store) {
+      dst1 = std::abs(dst1);
+      dst2 = std::abs(dst2);
+    } else {
+      src1 = std::abs(src1);
+      src2 = std::abs(src2);
     }
 
     int64_t dst_low = 0, dst_high = desc.row;
@@ -430,7 +616,7 @@ class Bench {
     std::printf("  pending %zu/%zu expected %zu/%zu reads %d writes %d aw-waiting %zu b %zu spad %zu beats %llu idle %d\n",
                 pending_[0].size(), pending_[1].size(), expected_[0].size(), expected_[1].size(),
                 reads_outstanding_, writes_outstanding_, write_bursts_.size(), b_queue_.size(),
-                spad_returns_.size(), static_cast<unsigned long long>(beats_), top_->idle);
+                spad_returns_.size(), static_cast<unsigned long long>(read_window_.beats + write_window_.beats), top_->idle);
     std::printf("  spad reads %llu aw %llu\n", static_cast<unsigned long long>(spad_reads_),
                 static_cast<unsigned long long>(aw_count_));
   }
@@ -577,6 +763,35 @@ class Bench {
       fail(text);
     } else if (!desc.store && !desc.error) {
       check_load_landed(desc);
+    } else if (desc.store && !desc.error) {
+      check_store_answered(desc);
+    }
+  }
+
+  // a store reports done only after the write responses of all its bursts, counted by address
+  // because a neighbouring descriptor may issue a burst at the same address
+  void check_store_answered(const Desc &desc) {
+    std::map<uint64_t, int> bursts;
+    for (uint32_t i2 = 0; i2 < desc.count2; i2++) {
+      for (uint32_t i1 = 0; i1 < desc.count1; i1++) {
+        uint64_t addr = desc.mem + desc.mem_stride2 * i2 + desc.mem_stride1 * i1;
+        uint64_t remain = desc.row;
+        while (remain > 0) {
+          uint64_t chunk = std::min<uint64_t>(remain, kWriteBurstBytes - (addr % kWriteBurstBytes));
+          bursts[addr & ~static_cast<uint64_t>(kBusBytes - 1)]++;
+          addr += chunk;
+          remain -= chunk;
+        }
+      }
+    }
+    for (const auto &burst : bursts) {
+      int &seen = b_seen_[burst.first];
+      if (seen < burst.second) {
+        char text[96];
+        std::snprintf(text, sizeof(text), " (burst 0x%llx)", static_cast<unsigned long long>(burst.first));
+        fail("store slot " + std::to_string(desc.slot) + " done before its write response" + text);
+      }
+      seen = std::max(0, seen - burst.second);
     }
   }
 
@@ -617,6 +832,7 @@ class Bench {
 
     if (top_->ar_valid && top_->ar_ready) {
       check_addr(top_->ar_addr, top_->ar_len, top_->ar_size, kReadBurstBytes, "AR");
+      watch_burst(top_->ar_addr);
       reads_outstanding_++;
       if (reads_outstanding_ > kMaxReads) fail("more than 64 reads outstanding");
       uint64_t latency = rand_range(knobs_.latency_min, knobs_.latency_max);
@@ -624,9 +840,7 @@ class Bench {
     }
     if (top_->r_valid && top_->r_ready) {
       ReadBurst &burst = read_bursts_.front();
-      if (beats_ == 0) first_beat_ = cycle_;
-      last_beat_ = cycle_;
-      beats_++;
+      read_window_.add(cycle_);
       burst.sent++;
       r_active_ = false;
       if (burst.sent == burst.beats) {
@@ -637,6 +851,7 @@ class Bench {
 
     if (top_->aw_valid && top_->aw_ready) {
       check_addr(top_->aw_addr, top_->aw_len, top_->aw_size, 1024, "AW");
+      watch_burst(top_->aw_addr);
       writes_outstanding_++;
       aw_count_++;
       if (writes_outstanding_ > kMaxWrites) fail("more than 32 writes outstanding");
@@ -654,20 +869,19 @@ class Bench {
             if ((strb >> i) & 1) mem_[addr + i - kMemBase] = get_byte(top_->w_data, i);
           }
         }
-        if (beats_ == 0) first_beat_ = cycle_;
-        last_beat_ = cycle_;
-        beats_++;
+        write_window_.add(cycle_);
         burst.received++;
         bool last = burst.received == burst.beats;
         if (last != static_cast<bool>(top_->w_last)) fail("WLAST does not match AWLEN");
         if (last) {
           uint64_t latency = rand_range(knobs_.latency_min, knobs_.latency_max);
-          b_queue_.push_back({cycle_ + latency, burst.resp});
+          b_queue_.push_back({cycle_ + latency, burst.resp, burst.addr});
           write_bursts_.pop_front();
         }
       }
     }
     if (top_->b_valid && top_->b_ready) {
+      b_seen_[b_queue_.front().addr]++;
       b_queue_.pop_front();
       b_active_ = false;
       writes_outstanding_--;
@@ -713,6 +927,7 @@ class Bench {
   std::deque<ReadBurst> read_bursts_;
   std::deque<WriteBurst> write_bursts_;
   std::deque<Response> b_queue_;
+  std::map<uint64_t, int> b_seen_;
   std::deque<SpadReturn> spad_returns_;
   bool r_active_ = false;
   bool b_active_ = false;
@@ -720,9 +935,8 @@ class Bench {
   int writes_outstanding_ = 0;
   uint16_t next_slot_ = 1;
   uint64_t cycle_ = 0;
-  uint64_t first_beat_ = 0;
-  uint64_t last_beat_ = 0;
-  uint64_t beats_ = 0;
+  BeatWindow read_window_;
+  BeatWindow write_window_;
   uint64_t spad_reads_ = 0;
   uint64_t aw_count_ = 0;
   int failures_ = 0;
@@ -731,6 +945,9 @@ class Bench {
   uint64_t stats_store_failing_ = 0;
   uint64_t stats_bytes_ = 0;
   uint64_t stats_aborts_ = 0;
+  uint64_t stats_busy_aborts_ = 0;
+  std::vector<Watch> watch_;
+  std::vector<int> first_order_;
   uint64_t stats_offered_in_abort_ = 0;
 };
 
@@ -751,7 +968,7 @@ int main(int argc, char **argv) {
     bench.reset();
     for (int phase = 0; phase < phases; phase++) {
       Knobs knobs;
-      int kind = phase % 4;
+      int kind = phase % 6;
       if (kind == 1) knobs.error_pages = 150;
       if (kind == 2) {
         knobs.ar_ready = knobs.r_valid = knobs.aw_ready = knobs.w_ready = knobs.b_valid = 30;
@@ -760,7 +977,13 @@ int main(int argc, char **argv) {
         knobs.latency_max = 20;
       }
       if (kind == 3) knobs.error_pages = 10;
-      bench.run_random_phase(knobs, 24, kind == 3);
+      if (kind == 4) {
+        bench.run_abort_busy_phase();
+      } else if (kind == 5) {
+        bench.run_priority_phase(phase % 12 == 11);
+      } else {
+        bench.run_random_phase(knobs, 24, kind == 3);
+      }
     }
     std::printf("dma %s seed %llu: %llu cycles, %d failures\n", kBuildName,
                 static_cast<unsigned long long>(seed), static_cast<unsigned long long>(bench.cycle()),
@@ -769,23 +992,45 @@ int main(int argc, char **argv) {
     failures += bench.failures();
   }
 
-  // sustained rate at 200 cycles of memory latency
+  // rates at 0 and 200 cycles of memory latency
   {
     Bench bench(7);
     bench.reset();
-    uint32_t bytes = 4096u * kBusBytes;
-    double load_rate = bench.run_rate(false, bytes, 200);
-    double store_rate = bench.run_rate(true, bytes, 200);
-    std::printf("dma %s rate: load %.3f beats/cycle, store %.3f beats/cycle (%u bytes, latency 200)\n",
-                kBuildName, load_rate, store_rate, bytes);
-    double short_load = bench.run_rate(false, 2048, 200, 32);
-    double short_store = bench.run_rate(true, 2048, 200, 32);
-    std::printf("dma %s rate: load %.3f beats/cycle, store %.3f beats/cycle (32 descriptors of 2048 bytes, "
-                "latency 200)\n",
-                kBuildName, short_load, short_store);
-    if (load_rate < 0.95 || store_rate < 0.95) {
-      std::printf("ERROR: sustained rate below 0.95 beats per cycle\n");
-      failures++;
+    uint32_t long_bytes = 4096u * kBusBytes;
+    uint32_t row_beats = (64 + kBusBytes - 1) / kBusBytes;
+    std::printf("dma %s rate: case, latency, R beats/cycle, W beats/cycle, bound, cycles\n", kBuildName);
+    for (uint64_t latency : {0ull, 200ull}) {
+      std::vector<RateCase> cases = {
+          {"long load", 0, false, false, long_bytes, 1, 0, 0, 0, 0, 1, latency},
+          {"long store", 0, true, false, long_bytes, 1, 0, 0, 0, 0, 1, latency},
+          {"2 KiB loads", 0, false, false, 2048, 1, 0, 0, 0, 0, 32, latency},
+          {"2 KiB stores", 0, true, false, 2048, 1, 0, 0, 0, 0, 32, latency},
+          {"unaligned loads", 0, false, false, 2001, 1, 0, 0, 13, 7, 32, latency},
+          {"unaligned stores", 0, true, false, 2001, 1, 0, 0, 13, 7, 32, latency},
+          {"mixed 2 KiB", 1, false, true, 2048, 1, 0, 0, 0, 0, 64, latency},
+          {"64 B loads", 1, false, false, 64, 1, 0, 0, 0, 0, 1024, latency},
+          {"64 B stores", 1, true, false, 64, 1, 0, 0, 0, 0, 1024, latency},
+          {"16 x 64 B loads", 1, false, false, 64, 16, 1024, 0, 0, 0, 64, latency},
+          {"16 x 64 B stores", 1, true, false, 64, 16, 1024, 0, 0, 0, 64, latency},
+      };
+      for (const RateCase &rate : cases) {
+        RateResult result = bench.run_rate(rate);
+        bool small_bursts = rate.row == 64;
+        int limit = rate.store ? kMaxWrites : kMaxReads;
+        double beats = small_bursts ? row_beats : 1e9;
+        double bound = std::min(1.0, limit * beats / static_cast<double>(latency + kRoundTrip));
+        bound = std::min(bound, result.port_bound);
+        double read_bound = (rate.store && !rate.mix) ? 0.0 : bound;
+        double write_bound = (!rate.store || rate.mix) ? (rate.mix ? bound : 0.0) : bound;
+        std::printf("dma %s rate: %-18s %3llu  %.3f  %.3f  %.3f  %llu\n", kBuildName, rate.name,
+                    static_cast<unsigned long long>(latency), result.read, result.write, bound,
+                    static_cast<unsigned long long>(result.cycles));
+        if (result.read < kRateFloor * read_bound || result.write < kRateFloor * write_bound) {
+          std::printf("ERROR: %s at latency %llu below %.2f of the AXI bound\n", rate.name,
+                      static_cast<unsigned long long>(latency), kRateFloor);
+          failures++;
+        }
+      }
     }
     failures += bench.failures();
   }

@@ -20,9 +20,13 @@ $(BUILD_DIR)/unit-dma-%/Vtb_dma: $(DMA_UNIT_DEPS)
 
 .PHONY: test-dma
 test-dma: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-dma-$(build)/Vtb_dma)
-	@for build in $(BUILDS); do \
+	@status=0; \
+	for build in $(BUILDS); do \
 	  for seed in $(DMA_UNIT_SEEDS); do \
 	    echo "test-dma $$build seed $$seed"; \
-	    $(BUILD_DIR)/unit-dma-$$build/Vtb_dma +seed=$$seed | tee $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log; \
+	    $(BUILD_DIR)/unit-dma-$$build/Vtb_dma +seed=$$seed > $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log 2>&1 \
+	      || status=1; \
+	    grep -E "^(ERROR|%Error|%Fatal|dma )" $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log | head -n 60; \
 	  done; \
-	done
+	done; \
+	exit $$status

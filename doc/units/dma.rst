@@ -1,0 +1,183 @@
+DMA
+===
+
+The DMA (``jm_dma``) copies descriptors between memory and the scratchpad. It has two request queues, the command queue (loads and stores of the command processor) and the sequencer queue (operand prefetch and C stores of the sequencer), and two engines, the read engine for loads and the write engine for stores. Either queue can hold loads and stores in any mix. Every descriptor goes to the engine of its direction, and its completion (done) is returned on its own queue. Each engine serves both queues in the order in which it accepted their descriptors, and many descriptors of both queues can be in flight in one engine at a time. The DMA reaches memory through ``jm_axi_mst`` with AXI ID 0x4 for every read and 0xC for every write, whichever queue the descriptor came from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``jm_dma``
+     - request queues, dispatch, completion ordering, idle
+   * - ``jm_dma_intake``
+     - descriptor numbering, owner FIFO and descriptor FIFO of one engine
+   * - ``jm_dma_agen``
+     - row, plane and burst walk of one descriptor at a time
+   * - ``jm_dma_rd``, ``jm_dma_rd_pack``
+     - read engine: AR issue, outstanding count, burst records, rotation of read data into scratchpad lines
+   * - ``jm_dma_wr``, ``jm_dma_wr_pack``, ``jm_dma_wr_buf``
+     - write engine: scratchpad line reads, alignment to the bus, burst slots, AW and W issue, response tracking
+   * - ``jm_dma_pkg``
+     - queue index, engine records, build-dependent sizes
+   * - ``jm_axi_mst``, ``jm_axi_addr``, ``jm_axi_slice``
+     - AXI master: address channel arbitration (one ``jm_axi_addr`` each for AR and AW), ID routing of R and B, W order, outstanding counts
+
+Queues and dispatch
+-------------------
+
+Each queue is a two-entry FIFO, and descriptors are dispatched from its head only, one per queue per cycle. A head goes to the read engine when ``store`` is 0 and to the write engine when it is 1, and the two queues dispatch in the same cycle when their heads need different engines. When both heads need the same engine, the sequencer queue is served first. A command head that waits is passed by at most DMA_SEQ_RUN (4) sequencer descriptors for that engine, and then it is dispatched ahead of the next one. The count restarts when a command descriptor is dispatched to that engine. A load at the head of a queue therefore waits for the read engine even while the write engine is free, and the descriptors behind it wait too.
+
+A descriptor is accepted when ``valid`` and ``ready`` are both 1. ``ready`` of a queue is 1 while its FIFO has room, and the DMA takes one descriptor per queue per cycle. To keep the engines busy across descriptor boundaries, the requester must offer the next descriptor while the current one runs.
+
+Engines
+-------
+
+The intake of each engine numbers the accepted descriptors, keeps their owners (queue and job) in order, and holds the next two descriptors for the address generator. Up to DMA_INFLIGHT (96) descriptors can be between intake and done in one engine, and up to DMA_ORDER_DEPTH (96) per queue. The address generator takes the next descriptor in the cycle in which the last burst of the current one leaves, so one burst per cycle is produced across descriptor boundaries, also for descriptors of one burst each.
+
+Rows are walked with i1 innermost. ``mem_stride1`` and ``mem_stride2`` are unsigned and are added to the 48-bit memory address without sign extension. Scratchpad addresses wrap at the scratchpad size. A descriptor with ``count1``, ``count2`` or ``row_bytes`` equal to 0 moves nothing and is still reported done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Read engine
+     - Write engine
+   * - Burst split
+     - at every 1 KiB boundary of the memory address and at row ends
+     - at every 512-byte boundary (one 4,096-bit slot) and at row ends
+   * - Outstanding bursts
+     - AXI_MAX_READS (64)
+     - AXI_MAX_WRITES (32)
+   * - Buffering
+     - burst records for 64 bursts, two-beat R skid, four-entry line output FIFO
+     - three burst slots of 4,096 bits, line buffer of seven large or fifteen small lines
+   * - AXI ID
+     - 0x4
+     - 0xC
+
+A read burst is issued as soon as a record and an outstanding slot are free. Its data is rotated into scratchpad line alignment and written as full lines where possible, and a partial line is written with a byte mask. A write burst is issued only when all its data is in a slot, so a burst in flight always completes. Its W beats follow in AW order. W valid of a burst rises no earlier than the cycle after its AW handshake, so a W beat never reaches the AXI master ahead of its address.
+
+Completions
+-----------
+
+Each queue returns exactly one done per accepted descriptor, in the order in which the queue accepted them, loads and stores mixed. ``done.job`` is the job of the descriptor. The rules that a requester can rely on are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Done
+   * - load
+     - after the last scratchpad line write of the descriptor has been accepted
+   * - store
+     - after the write response of the last burst of the descriptor
+   * - SLVERR or DECERR on a read beat
+     - ``error`` 1, cause READ_SLVERR or READ_DECERR
+   * - SLVERR or DECERR on a write response
+     - ``error`` 1, cause WRITE_SLVERR or WRITE_DECERR
+   * - abort
+     - none, for every descriptor not yet reported
+
+``done.addr`` of a failing descriptor is the AxADDR of its first failing burst as issued, aligned down to the bus width. A failing descriptor issues no further bursts, but its bursts already issued complete, and descriptors after it in either queue run and report normally. The DMA never stops by itself.
+
+An engine completes its descriptors in its own order, and each queue remembers which engine took each of its descriptors. A done waits in a holding FIFO of DMA_HELD_DEPTH (8) entries per engine until its queue reaches it. A full holding FIFO stalls the last scratchpad write of the next load or the last write response of the next store. No wait cycle can form, because every done that waits belongs to a younger descriptor than the one its queue waits for.
+
+Abort
+-----
+
+While ``cmd_eng_abort`` is 1 both queues are emptied, descriptors offered on either queue are accepted and dropped (``ready`` is 1), no new AR or AW is issued, and no done is reported. Descriptors already in an engine are walked without issuing bursts. Outstanding read beats are accepted and discarded, W beats of every accepted AW are sent, and write responses are accepted, until nothing is outstanding. ``dma_cmd_idle`` is 1 only when both queues and both engines are empty and no burst is outstanding, and the abort must be held until it is 1.
+
+Rates
+-----
+
+``make test-dma`` measures the rates with a memory model of fixed latency, no backpressure and a scratchpad that accepts every request, with all descriptors offered back to back. A rate is the number of R or W beats divided by the cycles from the first beat to the last. The bound is one beat per cycle, or for bursts of b beats min(1, N b / (L + 8)) with N outstanding bursts (64 reads, 32 writes) and latency L, where 8 cycles cover the round trip outside the memory. A row that touches more scratchpad lines than it has bus beats needs one cycle per line, and the bound includes that too. The test fails below 0.95 of the bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (32 descriptors unless stated)
+     - Latency
+     - Large build (beats per cycle)
+     - Small build (beats per cycle)
+   * - one load of 4,096 beats
+     - 0 and 200
+     - 1.000
+     - 1.000
+   * - one store of 4,096 beats
+     - 0 and 200
+     - 1.000
+     - 1.000
+   * - loads of 2 KiB, command queue
+     - 0 and 200
+     - 1.000
+     - 1.000
+   * - stores of 2 KiB, command queue
+     - 0 and 200
+     - 1.000
+     - 1.000
+   * - loads of 2,001 bytes at memory offset 13, packed in the scratchpad from offset 7
+     - 0 and 200
+     - 0.986 (bound 0.992)
+     - 0.997 (bound 1.000)
+   * - stores of 2,001 bytes at memory offset 13, packed in the scratchpad from offset 7
+     - 0 and 200
+     - 0.976 (bound 0.992)
+     - 1.000
+   * - 64 loads and stores of 2 KiB alternating in the sequencer queue
+     - 0 and 200
+     - 1.000 R and 1.000 W
+     - 1.000 R and 1.000 W
+   * - 1,024 loads of one 64-byte row, sequencer queue
+     - 0
+     - 1.000
+     - 1.000
+   * - 1,024 loads of one 64-byte row, sequencer queue
+     - 200
+     - 0.329 (bound 0.308)
+     - 1.000
+   * - 1,024 stores of one 64-byte row, sequencer queue
+     - 0
+     - 1.000
+     - 1.000
+   * - 1,024 stores of one 64-byte row, sequencer queue
+     - 200
+     - 0.162 (bound 0.154)
+     - 0.629 (bound 0.615)
+   * - 64 loads of 16 rows of 64 bytes at a 1 KiB stride
+     - 0 and 200
+     - as one-row loads
+     - as one-row loads
+   * - 64 stores of 16 rows of 64 bytes at a 1 KiB stride
+     - 0 and 200
+     - as one-row stores
+     - as one-row stores
+
+The measured rate of short bursts at 200 cycles lies slightly above the steady-state bound because the window from the first beat to the last leaves out one round trip. Rows that are not aligned alike in memory and in the scratchpad lose up to one cycle per row beyond the bound, which is the loss in the unaligned cases above. In the read engine the last partial line of such a row is written in a cycle of its own.
+
+Verification
+------------
+
+``make test-dma`` runs the unit testbench (``dv/unit/dma``) on both builds with seeds 1, 2 and 3, and the rate cases above. The top-level tests ``dma_1d``, ``dma_2d``, ``dma_3d``, ``dma_long_rows``, ``dma_overlap`` and ``abort_dma`` run the DMA through the whole engine. The bound checkers ``jm_dma_chk``, ``jm_dma_agen_chk`` and ``jm_axi_mst_chk`` check the AXI rules that the DMA relies on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker
+   * - burst shape: AxSIZE is the bus width, at most 1 KiB, no 4 KiB crossing
+     - ``jm_dma_chk``, ``jm_axi_mst_chk``
+   * - at most 64 reads and 32 writes outstanding, nothing outstanding when idle
+     - ``jm_dma_chk``, ``jm_axi_mst_chk``
+   * - no W beat before its AW, WLAST at AWLEN
+     - ``jm_dma_chk``, ``jm_axi_mst_chk``
+   * - valid held until ready with a stable payload on AR, AW, W and both scratchpad ports
+     - ``jm_dma_chk``, ``jm_axi_mst_chk``
+   * - no new AR or AW and no done during an abort
+     - ``jm_dma_chk``
+   * - each done is the oldest accepted descriptor of its queue
+     - ``jm_dma_chk``
+   * - a waiting command head is passed by at most 4 sequencer descriptors of its engine
+     - ``jm_dma_chk``
+   * - only the engine's own IDs are issued, and every R or B matches an outstanding burst of its ID
+     - ``jm_axi_mst_chk``
