@@ -49,3 +49,47 @@ bind jm_seq jm_seq_chk u_seq_chk (
     .seq_vpu_drain_ready(seq_vpu_drain_ready),
     .seq_vpu_drain      (seq_vpu_drain)
 );
+
+bind jm_feed_tpose jm_feed_tpose_chk #(
+    .BUILD(BUILD)
+) u_feed_tpose_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .pass_valid(pass_valid),
+    .pass_fp4  (pass_fp4),
+    .pass_rows (pass_rows),
+    .pass_done (pass_done),
+    .line_valid(line_valid),
+    .line_pop  (line_pop),
+    .row_valid (row_valid),
+    .row_pop   (row_pop),
+    .fire      (fire),
+    .block_end (block_end),
+    .block_rows(block_rows),
+    .full      (full_q),
+    .fill_sel  (fill_sel_q),
+    .read_sel  (read_sel_q),
+    .read_idx  (read_idx_q),
+    .count     (count_q)
+);
+
+bind jm_feed_wtcol jm_feed_wtcol_chk #(
+    .BUILD(BUILD)
+) u_feed_wtcol_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .pass_valid(pass_valid),
+    .pass_lines(pass_lines),
+    .pass_done (pass_done),
+    .line_valid(line_valid),
+    .line_pop  (line_pop),
+    .tile_valid(tile_valid),
+    .tile_free (tile_free),
+    .tile_split(tile_split),
+    .full      (full_q),
+    .fill_sel  (fill_sel_q),
+    .read_sel  (read_sel_q),
+    .column_idx(column_idx_q)
+);

@@ -10,12 +10,14 @@ FEED_SRC := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/seq/seq.f -f rtl/feed/fee
 
 test-feed: lint-feed test-feed-large test-feed-small
 
+# each top is linted with its own file list, so that unused package items of the other unit
+# do not count
 lint-feed:
 	@for build in $(build_value_large) $(build_value_small); do \
-	  for top in jm_seq jm_feed; do \
-	    echo "lint-feed $$top build $$build"; \
+	  for unit in seq feed; do \
+	    echo "lint-feed jm_$$unit build $$build"; \
 	    $(VERILATOR) --quiet --lint-only $(VERILATOR_WARN) dv/unit/feed/lint.vlt rtl/jm_pkg.sv \
-	      rtl/common/jm_fifo.sv -f rtl/seq/seq.f -f rtl/feed/feed.f --top-module $$top \
+	      rtl/common/jm_fifo.sv -f rtl/$$unit/$$unit.f --top-module jm_$$unit \
 	      -GBUILD=$$build || exit 1; \
 	  done; \
 	done
