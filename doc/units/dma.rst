@@ -14,8 +14,8 @@ The DMA (``jm_dma``) copies descriptors between memory and the scratchpad. It ha
      - descriptor numbering, owner FIFO and descriptor FIFO of one engine
    * - ``jm_dma_agen``
      - row, plane and burst walk of one descriptor at a time
-   * - ``jm_dma_rd``, ``jm_dma_rd_pack``
-     - read engine: AR issue, outstanding count, burst records, rotation of read data into scratchpad lines
+   * - ``jm_dma_rd``, ``jm_dma_rd_pack``, ``jm_dma_pair_fifo``
+     - read engine: AR issue, outstanding count, burst records, rotation of read data into scratchpad lines, line output FIFO that takes two entries per cycle
    * - ``jm_dma_wr``, ``jm_dma_wr_pack``, ``jm_dma_wr_buf``
      - write engine: scratchpad line reads, alignment to the bus, burst slots, AW and W issue, response tracking
    * - ``jm_dma_pkg``
@@ -50,13 +50,13 @@ Rows are walked with i1 innermost. ``mem_stride1`` and ``mem_stride2`` are unsig
      - AXI_MAX_READS (64)
      - AXI_MAX_WRITES (32)
    * - Buffering
-     - burst records for 64 bursts, two-beat R skid, four-entry line output FIFO
-     - three burst slots of 4,096 bits, line buffer of seven large or fifteen small lines
+     - burst records for 64 bursts, two-beat R skid, six-entry line output FIFO
+     - three burst slots of 4,096 bits, line FIFO of seven large or fifteen small lines and one line ahead of it, plan FIFO of eight bursts
    * - AXI ID
      - 0x4
      - 0xC
 
-A read burst is issued as soon as a record and an outstanding slot are free. Its data is rotated into scratchpad line alignment and written as full lines where possible, and a partial line is written with a byte mask. A write burst is issued only when all its data is in a slot, so a burst in flight always completes. Its W beats follow in AW order. W valid of a burst rises no earlier than the cycle after its AW handshake, so a W beat never reaches the AXI master ahead of its address.
+A read burst is issued as soon as a record and an outstanding slot are free. Its data is rotated into scratchpad line alignment and written as full lines where possible, and a partial line is written with a byte mask. The last beat of a row can complete two lines, and both enter the line output FIFO in the same cycle. In the write engine the first beat of a row can need two new lines, and a line held ahead of the line FIFO lets both be taken in one cycle. A write burst is issued only when all its data is in a slot, so a burst in flight always completes. Its W beats follow in AW order. W valid of a burst rises no earlier than the cycle after its AW handshake, so a W beat never reaches the AXI master ahead of its address.
 
 Completions
 -----------
@@ -118,11 +118,11 @@ Rates
      - 1.000
    * - loads of 2,001 bytes at memory offset 13, packed in the scratchpad from offset 7
      - 0 and 200
-     - 0.986 (bound 0.992)
-     - 0.997 (bound 1.000)
+     - 0.994 (bound 0.992)
+     - 1.000
    * - stores of 2,001 bytes at memory offset 13, packed in the scratchpad from offset 7
      - 0 and 200
-     - 0.976 (bound 0.992)
+     - 0.991 (bound 0.992)
      - 1.000
    * - 64 loads and stores of 2 KiB alternating in the sequencer queue
      - 0 and 200
@@ -153,12 +153,12 @@ Rates
      - as one-row stores
      - as one-row stores
 
-The measured rate of short bursts at 200 cycles lies slightly above the steady-state bound because the window from the first beat to the last leaves out one round trip. Rows that are not aligned alike in memory and in the scratchpad lose up to one cycle per row beyond the bound, which is the loss in the unaligned cases above. In the read engine the last partial line of such a row is written in a cycle of its own.
+A measured rate can lie slightly above its steady-state bound because the window from the first beat to the last leaves out the first round trip and the last partial row.
 
 Verification
 ------------
 
-``make test-dma`` runs the unit testbench (``dv/unit/dma``) on both builds with seeds 1, 2 and 3, and the rate cases above. The top-level tests ``dma_1d``, ``dma_2d``, ``dma_3d``, ``dma_long_rows``, ``dma_overlap`` and ``abort_dma`` run the DMA through the whole engine. The bound checkers ``jm_dma_chk``, ``jm_dma_agen_chk`` and ``jm_axi_mst_chk`` check the AXI rules that the DMA relies on.
+``make test-dma`` runs the unit testbench (``dv/unit/dma``) on both builds with seeds 1, 2 and 3, and the rate cases above. The top-level tests ``dma_1d``, ``dma_2d``, ``dma_3d``, ``dma_long_rows``, ``dma_overlap`` and ``abort_dma`` run the DMA through the whole engine. The bound checkers ``jm_dma_chk``, ``jm_dma_agen_chk``, ``jm_dma_pair_fifo_chk`` and ``jm_axi_mst_chk`` check the AXI rules that the DMA relies on and its own queues.
 
 .. list-table::
    :header-rows: 1

@@ -1,3 +1,4 @@
 dv/sva/jm_dma_chk.sv
 dv/sva/jm_dma_agen_chk.sv
+dv/sva/jm_dma_pair_fifo_chk.sv
 dv/sva/jm_dma_bind.sv

@@ -58,3 +58,16 @@ bind jm_dma_agen jm_dma_agen_chk #(
     .line_first  (burst.line_first),
     .line_last   (burst.line_last)
 );
+
+bind jm_dma_pair_fifo jm_dma_pair_fifo_chk #(
+    .DEPTH(DEPTH)
+) u_pair_fifo_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .first_valid (first_valid),
+    .second_valid(second_valid),
+    .in_ready    (in_ready),
+    .out_valid   (out_valid),
+    .out_ready   (out_ready),
+    .count       (count)
+);

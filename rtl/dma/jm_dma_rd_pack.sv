@@ -42,7 +42,7 @@ module jm_dma_rd_pack
   localparam int unsigned LINE_OFS_W = dcfg::LINE_OFS_W;
   localparam int unsigned LINE_ADDR_W = dcfg::LINE_ADDR_W;
   localparam int unsigned SPAD_AW = dcfg::SPAD_AW;
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 6;
   localparam int unsigned SKID_DEPTH = 2;
 
   // beat after the response stage
@@ -111,10 +111,6 @@ module jm_dma_rd_pack
   logic [LINE_BYTES*8-1:0] replicated;
   logic [LINE_OFS_W-1:0] rel;
 
-  logic flush_q;
-  logic flush_done_q;
-  jm_dma_status_t flush_status_q;
-  logic [LINE_ADDR_W-1:0] flush_line_q;
   logic [LINE_BYTES*8-1:0] asm_data_q;
   logic [LINE_BYTES-1:0] asm_mask_q;
   logic [LINE_BYTES*8-1:0] merged_data;
@@ -125,6 +121,8 @@ module jm_dma_rd_pack
   logic out_push;
   logic out_ready;
   out_t out_entry;
+  logic spill_push;
+  out_t spill_entry;
   logic out_valid;
   logic out_pop;
   logic out_free;
@@ -161,8 +159,7 @@ module jm_dma_rd_pack
     end
   end
 
-  // a pending flush line takes the output for one cycle
-  assign advance = out_ready && !flush_q;
+  assign advance = out_ready;
 
   // response stage
   assign take_marker = advance && meta_valid && meta.marker;
@@ -281,19 +278,13 @@ module jm_dma_rd_pack
   assign need_flush = b_q.row_last && (b_q.spill_mask != '0);
   assign emit_line  = b_q.ends_line || b_q.row_last;
 
+  // a row that ends in a spill writes its last two lines in the same cycle
   always_comb begin
-    out_push  = 1'b0;
+    out_push = 1'b0;
     out_entry = '0;
-    if (flush_q) begin
-      out_push = 1'b1;
-      out_entry.write = 1'b1;
-      out_entry.done = flush_done_q;
-      out_entry.status = flush_status_q;
-      out_entry.req.write = 1'b1;
-      out_entry.req.line = flush_line_q;
-      out_entry.req.mask = asm_mask_q;
-      out_entry.req.data = asm_data_q;
-    end else if (advance && b_valid_q) begin
+    spill_push = 1'b0;
+    spill_entry = '0;
+    if (advance && b_valid_q) begin
       out_entry.done = b_q.done && !need_flush;
       out_entry.status = b_q.status;
       out_entry.write = b_q.beat && emit_line && (merged_mask != '0);
@@ -302,28 +293,24 @@ module jm_dma_rd_pack
       out_entry.req.mask = merged_mask;
       out_entry.req.data = merged_data;
       out_push = out_entry.write || out_entry.done;
+
+      spill_push = b_q.beat && need_flush;
+      spill_entry.write = 1'b1;
+      spill_entry.done = b_q.done;
+      spill_entry.status = b_q.status;
+      spill_entry.req.write = 1'b1;
+      spill_entry.req.line = b_q.line + 1'b1;
+      spill_entry.req.mask = b_q.spill_mask;
+      spill_entry.req.data = b_q.data;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_q <= 1'b0;
-      flush_done_q <= 1'b0;
-      flush_status_q <= '0;
-      flush_line_q <= '0;
       asm_mask_q <= '0;
-    end else if (flush_q) begin
-      if (out_ready) begin
-        flush_q <= 1'b0;
-        asm_mask_q <= '0;
-      end
     end else if (advance && b_valid_q && b_q.beat) begin
       if (emit_line) begin
-        asm_mask_q <= b_q.spill_mask;
-        flush_q <= need_flush;
-        flush_done_q <= b_q.done;
-        flush_status_q <= b_q.status;
-        flush_line_q <= b_q.line + 1'b1;
+        asm_mask_q <= need_flush ? '0 : b_q.spill_mask;
       end else begin
         asm_mask_q <= merged_mask;
       end
@@ -331,26 +318,27 @@ module jm_dma_rd_pack
   end
 
   always_ff @(posedge clk) begin
-    if (!flush_q && advance && b_valid_q && b_q.beat) begin
+    if (advance && b_valid_q && b_q.beat) begin
       asm_data_q <= emit_line ? b_q.data : merged_data;
     end
   end
 
   // scratchpad writes and completions
-  jm_fifo #(
+  jm_dma_pair_fifo #(
       .T(out_t),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (out_push),
-      .in_ready (out_ready),
-      .in_data  (out_entry),
-      .out_valid(out_valid),
-      .out_ready(out_pop),
-      .out_data (out_head),
-      .count    (out_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (out_push),
+      .first_data  (out_entry),
+      .second_valid(spill_push),
+      .second_data (spill_entry),
+      .in_ready    (out_ready),
+      .out_valid   (out_valid),
+      .out_ready   (out_pop),
+      .out_data    (out_head),
+      .count       (out_count)
   );
 
   // a completion waits for room in the ordering stage, and its line write waits with it

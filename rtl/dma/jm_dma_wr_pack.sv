@@ -47,7 +47,8 @@ module jm_dma_wr_pack
   logic beat_first_q;
   logic [AXI_LEN_W-1:0] beat_index_q;
   logic [SPAD_AW-1:0] beat_pos_q;
-  logic second_q;
+  logic ahead_valid_q;
+  logic [LINE_BYTES*8-1:0] ahead_line_q;
   logic [LINE_BYTES*8-1:0] prev_line_q;
   logic [LINE_BYTES*8-1:0] cur_line_q;
 
@@ -61,10 +62,15 @@ module jm_dma_wr_pack
   logic [BUS_OFS_W-1:0] last_byte;
   logic start_wraps;
   logic end_wraps;
-  logic double_pop;
+  logic need_pair;
   logic need_pop;
   logic use_prev;
-  logic pre_pop;
+  logic first_valid;
+  logic [LINE_BYTES*8-1:0] first_line;
+  logic pair_valid;
+  logic use_lines;
+  logic ahead_load;
+  logic ahead_clear;
   logic take_token;
   logic take_beat;
   logic line_pop;
@@ -95,41 +101,75 @@ module jm_dma_wr_pack
   assign end_wraps = ({1'b0, offset} + (LINE_OFS_W + 1)'(last_byte)) >=
       (LINE_OFS_W + 1)'(LINE_BYTES);
 
-  // the first beat of a row may need two new lines, taken over two cycles
+  // the first beat of a row may need two new lines
   always_comb begin
     if (row_first) begin
-      use_prev   = end_wraps && !start_wraps;
-      double_pop = use_prev && !second_q;
-      need_pop   = 1'b1;
+      use_prev  = end_wraps && !start_wraps;
+      need_pair = use_prev;
+      need_pop  = 1'b1;
     end else begin
-      use_prev   = end_wraps;
-      double_pop = 1'b0;
-      need_pop   = (offset == '0) || end_wraps;
+      use_prev  = end_wraps;
+      need_pair = 1'b0;
+      need_pop  = (offset == '0) || end_wraps;
     end
   end
 
-  assign pre_pop = advance && burst_valid && !burst.marker && double_pop && line_valid;
+  // the line ahead register holds the oldest line, so a pair is the register and the fifo head
+  assign first_valid = ahead_valid_q || line_valid;
+  assign first_line = ahead_valid_q ? ahead_line_q : line_data;
+  assign pair_valid = ahead_valid_q && line_valid;
+
   assign take_token = advance && burst_valid && burst.marker;
-  assign take_beat = advance && burst_valid && !burst.marker && !double_pop &&
-      (!need_pop || line_valid);
-  assign line_pop = pre_pop || (take_beat && need_pop);
-  assign line_ready = line_pop;
+  assign take_beat = advance && burst_valid && !burst.marker &&
+      (need_pair ? pair_valid : (!need_pop || first_valid));
+  assign use_lines = take_beat && need_pop;
   assign burst_ready = take_token || (take_beat && burst_last);
 
-  assign next_prev = line_pop ? cur_line_q : prev_line_q;
-  assign next_cur = line_pop ? line_data : cur_line_q;
+  // fifo pops: into the window directly, behind the line ahead, or to refill it
+  always_comb begin
+    line_pop = 1'b0;
+    ahead_load = 1'b0;
+    ahead_clear = 1'b0;
+    if (use_lines && need_pair) begin
+      line_pop = 1'b1;
+      ahead_clear = 1'b1;
+    end else if (use_lines && ahead_valid_q) begin
+      line_pop = line_valid;
+      ahead_load = line_valid;
+      ahead_clear = !line_valid;
+    end else if (use_lines) begin
+      line_pop = 1'b1;
+    end else if (!ahead_valid_q && line_valid) begin
+      line_pop   = 1'b1;
+      ahead_load = 1'b1;
+    end
+  end
+
+  assign line_ready = line_pop;
+
+  always_comb begin
+    next_prev = prev_line_q;
+    next_cur  = cur_line_q;
+    if (use_lines && need_pair) begin
+      next_prev = ahead_line_q;
+      next_cur  = line_data;
+    end else if (use_lines) begin
+      next_prev = cur_line_q;
+      next_cur  = first_line;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_first_q <= 1'b1;
       beat_index_q <= '0;
       beat_pos_q <= '0;
-      second_q <= 1'b0;
+      ahead_valid_q <= 1'b0;
     end else begin
-      if (pre_pop) begin
-        second_q <= 1'b1;
-      end else if (take_beat) begin
-        second_q <= 1'b0;
+      if (ahead_load) begin
+        ahead_valid_q <= 1'b1;
+      end else if (ahead_clear) begin
+        ahead_valid_q <= 1'b0;
       end
       if (take_beat) begin
         beat_first_q <= burst_last;
@@ -140,9 +180,12 @@ module jm_dma_wr_pack
   end
 
   always_ff @(posedge clk) begin
-    if (line_pop) begin
-      prev_line_q <= cur_line_q;
-      cur_line_q  <= line_data;
+    if (ahead_load) begin
+      ahead_line_q <= line_data;
+    end
+    if (use_lines) begin
+      prev_line_q <= next_prev;
+      cur_line_q  <= next_cur;
     end
   end
 
