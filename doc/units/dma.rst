@@ -91,7 +91,7 @@ While ``cmd_eng_abort`` is 1 both queues are emptied, descriptors offered on eit
 Rates
 -----
 
-``make test-dma`` measures the rates with a memory model of fixed latency, no backpressure and a scratchpad that accepts every request, with all descriptors offered back to back. A rate is the number of R or W beats divided by the cycles from the first beat to the last. The bound is one beat per cycle, or for bursts of b beats min(1, N b / (L + 8)) with N outstanding bursts (64 reads, 32 writes) and latency L, where 8 cycles cover the round trip outside the memory. A row that touches more scratchpad lines than it has bus beats needs one cycle per line, and the bound includes that too. The test fails below 0.95 of the bound.
+``make test-dma`` measures the rates with a memory model of fixed latency and no backpressure, with all descriptors offered back to back. The scratchpad accepts every request, or a random 90% of them where stated. A rate is the number of R or W beats divided by the cycles from the first beat to the last. The bound is one beat per cycle, or for bursts of b beats min(1, N b / (L + 8)) with N outstanding bursts (64 reads, 32 writes) and latency L, where 8 cycles cover the round trip outside the memory. A row also needs one cycle per scratchpad line that it touches, divided by the fraction of requests that the scratchpad accepts, and the bound includes that too. The test fails below 0.95 of the bound.
 
 .. list-table::
    :header-rows: 1
@@ -152,6 +152,22 @@ Rates
      - 0 and 200
      - as one-row stores
      - as one-row stores
+   * - loads of 2 KiB, scratchpad accepting 90%
+     - 0
+     - 0.887 (bound 0.900)
+     - 1.000
+   * - loads of 2 KiB, scratchpad accepting 90%
+     - 200
+     - 0.897 (bound 0.900)
+     - 1.000
+   * - stores of 2 KiB, scratchpad accepting 90%
+     - 0
+     - 0.919 (bound 0.900)
+     - 1.000
+   * - stores of 2 KiB, scratchpad accepting 90%
+     - 200
+     - 0.896 (bound 0.900)
+     - 1.000
 
 A measured rate can lie slightly above its steady-state bound because the window from the first beat to the last leaves out the first round trip and the last partial row.
 

@@ -129,6 +129,7 @@ struct RateCase {
   uint32_t spad_offset;
   int descriptors;
   uint64_t latency;
+  int spad_ready = 100;
 };
 
 enum class Abort { kNone, kAtCycle, kWhenBusy };
@@ -141,7 +142,8 @@ struct Watch {
   bool seen;
 };
 
-// port_bound is the rate allowed by one scratchpad line and one bus beat per cycle
+// port_bound is the rate allowed by one bus beat per cycle and by the scratchpad lines that
+// a port accepting spad_ready percent of its requests can take
 struct RateResult {
   double read;
   double write;
@@ -354,7 +356,8 @@ class Bench {
   RateResult run_rate(const RateCase &rate) {
     Knobs knobs;
     knobs.ar_ready = knobs.r_valid = knobs.aw_ready = knobs.w_ready = knobs.b_valid = 100;
-    knobs.spad_wr_ready = knobs.spad_rd_ready = knobs.desc_valid = 100;
+    knobs.spad_wr_ready = knobs.spad_rd_ready = rate.spad_ready;
+    knobs.desc_valid = 100;
     knobs.latency_min = knobs.latency_max = static_cast<int>(rate.latency);
     knobs_ = knobs;
     set_error_pages(0);
@@ -362,7 +365,7 @@ class Bench {
     uint64_t mem_next[2] = {0, 0};
     uint32_t spad_next[2] = {0, 0};
     uint64_t port_beats = 0;
-    uint64_t port_cycles = 0;
+    double port_cycles = 0;
     for (int i = 0; i < rate.descriptors; i++) {
       Desc desc;
       desc.slot = next_slot_++;
@@ -390,7 +393,7 @@ class Bench {
         uint64_t beats = (mem % kBusBytes + desc.row + kBusBytes - 1) / kBusBytes;
         uint64_t lines = (spad % kLineBytes + desc.row + kLineBytes - 1) / kLineBytes;
         port_beats += beats;
-        port_cycles += std::max(beats, lines);
+        port_cycles += std::max<double>(beats, lines * 100.0 / rate.spad_ready);
       }
     }
     read_window_ = BeatWindow();
@@ -406,7 +409,7 @@ class Bench {
       }
     }
     compare_images();
-    double port_bound = static_cast<double>(port_beats) / static_cast<double>(std::max<uint64_t>(1, port_cycles));
+    double port_bound = static_cast<double>(port_beats) / std::max(1.0, port_cycles);
     return {read_window_.rate(), write_window_.rate(), cycle_ - start, port_bound};
   }
 
@@ -1012,6 +1015,8 @@ int main(int argc, char **argv) {
           {"64 B stores", 1, true, false, 64, 1, 0, 0, 0, 0, 1024, latency},
           {"16 x 64 B loads", 1, false, false, 64, 16, 1024, 0, 0, 0, 64, latency},
           {"16 x 64 B stores", 1, true, false, 64, 16, 1024, 0, 0, 0, 64, latency},
+          {"2 KiB loads, spad 90%", 0, false, false, 2048, 1, 0, 0, 0, 0, 32, latency, 90},
+          {"2 KiB stores, spad 90%", 0, true, false, 2048, 1, 0, 0, 0, 0, 32, latency, 90},
       };
       for (const RateCase &rate : cases) {
         RateResult result = bench.run_rate(rate);
@@ -1022,7 +1027,7 @@ int main(int argc, char **argv) {
         bound = std::min(bound, result.port_bound);
         double read_bound = (rate.store && !rate.mix) ? 0.0 : bound;
         double write_bound = (!rate.store || rate.mix) ? (rate.mix ? bound : 0.0) : bound;
-        std::printf("dma %s rate: %-18s %3llu  %.3f  %.3f  %.3f  %llu\n", kBuildName, rate.name,
+        std::printf("dma %s rate: %-22s %3llu  %.3f  %.3f  %.3f  %llu\n", kBuildName, rate.name,
                     static_cast<unsigned long long>(latency), result.read, result.write, bound,
                     static_cast<unsigned long long>(result.cycles));
         if (result.read < kRateFloor * read_bound || result.write < kRateFloor * write_bound) {
