@@ -79,9 +79,9 @@ Each queue returns exactly one done per accepted descriptor, in the order in whi
    * - abort
      - none, for every descriptor not yet reported
 
-``done.addr`` of a failing descriptor is the AxADDR of its first failing burst as issued, aligned down to the bus width. A failing descriptor issues no further bursts, but its bursts already issued complete, and descriptors after it in either queue run and report normally. The DMA never stops by itself.
+``done.addr`` of a failing descriptor is the AxADDR of its first failing burst as issued, aligned down to the bus width. A failing descriptor issues no further bursts once its error response has been taken, its bursts already issued complete, and descriptors after it in either queue run and report normally. The DMA never stops by itself.
 
-An engine completes its descriptors in its own order, and each queue remembers which engine took each of its descriptors. A done waits in a holding FIFO of DMA_HELD_DEPTH (8) entries per engine until its queue reaches it. A full holding FIFO stalls the last scratchpad write of the next load or the last write response of the next store. No wait cycle can form, because every done that waits belongs to a younger descriptor than the one its queue waits for.
+An engine completes its descriptors in its own order, and each queue remembers which engine took each of its descriptors. A done waits in a holding FIFO of DMA_HELD_DEPTH (8) entries per engine until its queue reaches it. A full holding FIFO stalls the last scratchpad write of the next load or the last write response of the next store. This cannot deadlock, because every done that waits belongs to a descriptor dispatched after the one that its queue waits for.
 
 Abort
 -----
