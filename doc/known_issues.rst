@@ -13,16 +13,11 @@ Features not built
 
    * - Feature
      - State
-   * - Region scoreboard (``jm_sb``) in the command processor
-     - Built and tested as a unit (``make test-sb``, ``make formal-sb``),
-       but not connected. The command processor dispatches a load, store
-       or matmul only when no other one is in flight, which keeps the
-       ordering rules of the specification but runs the DMA and the array
-       one command at a time. Completion records are still written one at
-       a time.
-   * - Matmul with operands in memory, batching, transposes
-     - Not built. The sequencer's DMA queue exists but is never used.
-       Decode fails such matmuls with cause FIELD.
+   * - Row-group C stores and shorter sub-tiles for the last tile (DR-10)
+     - Not built. A tile's C is stored from its staging buffer once the
+       post-processor has drained the whole tile, and the last tile runs
+       at the full tile height, so its drain and store follow the last
+       pass instead of overlapping it.
    * - make coverage, formal, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
@@ -36,6 +31,21 @@ Limits of what is built
 
    * - Limit
      - Reason
+   * - A transposed A pass that starts or ends inside a transpose block
+       (L rows, 2L at E2M1, where L is the line size) still reads one whole
+       line of each of its k_valid stored rows for that block, so short
+       passes and passes that start inside a line launch below one row
+       per cycle. At E2M1 on the large build this holds for every pass
+       whose first row is not a multiple of 128.
+     - The rows of a block are launched only after the whole block has
+       arrived (DR-9). ``make test-feed`` checks the launch rate of
+       transposed A only for passes that fill whole blocks.
+   * - The transpose and column buffers of the feeder are flops: 131,072
+       bits for A and 65,536 for B in the large build, 32,768 and 8,192
+       in the small build. Their area and timing have not been run
+       through make synth.
+     - A block is written by stored row and read by array row in the same
+       cycles, which one macro port cannot serve.
    * - The scoreboard's ordering proof (``make formal-sb``, task order) is
        bounded at 16 cycles, with 3 entries, 2 command ids and 2-bit
        addresses.
@@ -48,17 +58,16 @@ Limits of what is built
      - ``jm_sb`` makes younger entries wait for such a range, but a younger
        command that was already granted is not stopped, and more tile
        ranges than reserved entries can deadlock a full table.
-   * - Completion records are written one at a time, one AXI round trip
-       per retired command.
-     - A second record in flight could land after a failed one, and a
-       resume at RING_HEAD would then give that command a second record.
-   * - A DMA row that is aligned differently in memory and in the
-       scratchpad loses up to one cycle (``make test-dma``: 0.986 R and
-       0.976 W beats per cycle for 2,001-byte rows on the large build,
-       where one line and one beat per cycle allow 0.992).
-     - The read engine writes the last partial line of such a row in a
-       cycle of its own. The write engine loss is measured but not traced
-       to its stage.
+   * - A strided scratchpad range is registered in the scoreboard as its
+       bounding range, and a command releases its ranges only when its
+       engine reports it complete.
+     - Two commands whose strided ranges interleave without sharing a
+       byte run one after the other, and a load into a matmul's A operand
+       waits for the whole matmul, not for the last read of A. Region
+       releases of ``jm_sb`` are not used by any unit.
+   * - The cancel and abort sweeps write one record at a time.
+     - They run once per error or abort, so one AXI round trip per swept
+       command was kept for simplicity.
    * - The DMA rates of ``make test-dma`` are measured with a scratchpad
        that accepts every request, not behind the scratchpad arbiter.
      - The feeder is served ahead of the DMA in every bank, so the DMA
@@ -67,9 +76,26 @@ Limits of what is built
    * - Decode accepts at most one command every two cycles.
      - A decode stage moves only into an empty stage, which keeps the
        ready path from dispatch short.
-   * - Matmul staging-region checks are not made, and scale and vector
-       extents ignore the batch count.
-     - They matter only for features that decode fails today.
+   * - A matmul that stages operands starts its walk only when every
+       staging buffer of the matmul before it is free.
+     - The two staging regions may overlap, and the sequencer compares no
+       addresses. Back-to-back matmuls from memory therefore lose the
+       overlap of the second one's first reads with the first one's last
+       tile.
+   * - A transposed A in memory is never held resident.
+     - A resident transposed A would need one request of up to 65,536
+       stored rows. It is streamed by K groups instead, at the rate that
+       its bursts allow.
+   * - Staging buffers are released by counting launched rows
+       (``feed_regs_row_launch``).
+     - This relies on the feeder reading nothing of a pass after its last
+       row is launched. ``make test-seq`` checks every staged byte when
+       the feeder stand-in launches its row, but no assertion ties the
+       count to the feeder's reads.
+   * - The sequencer modules have not been through ``make synth``.
+     - The group walk adds 48-bit addresses in one cycle and the plan
+       forms a 17 x 20 bit product in one stage. Their timing at 2.08 ns
+       is not known.
    * - The accumulator's drain relies on the register-file macro holding
        its read data until the next read.
      - The team's model of fakeregfile_128x64 holds it. This must be
@@ -302,12 +328,11 @@ Verification
      - Covered only by ``make test-top-large`` outside CI, which passes
        the conversion, post-process and softmax tests of
        ``top_large.list``. CI runs them on the small build.
-   * - INT8 sums at K = 65,536
-     - Not run on the design. B in the scratchpad takes one line per K
-       row, so the largest K that fits is 7,936 on the small build, and
-       the u8 x u8 test reaches sums of about 2^29. ``mm_dr7_u8_mem`` runs
-       the full K with operands in memory and is listed as a known
-       failure.
+   * - INT8 sums at K = 65,536 with operands in the scratchpad
+     - B in the scratchpad takes one line per K row, so the largest K that
+       fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and
+       ``cvt_dr7_u8_sum`` run the full K with operands in memory and pass
+       on the small build.
    * - Surviving mutants
      - Five of the 44 mutants in ``dv/mutants/table.csv`` survive their
        targets in ``make mutants``. Four of them (17, 31, 37 and 40) are
@@ -346,44 +371,24 @@ Verification
        the large build has (64 K values for FP8, 128 for E2M1). On the
        small build, where CI runs ``gemm_fp_dr15``, a pass of K = 32 holds
        one block, so the test there checks results only.
-   * - ``cvt_dr7_u8_sum``
-     - It needs transposed B, which the design does not execute. The
-       model executes it only when a test sets ``Model::full_matmul``,
-       which this test does not.
-   * - ``mm_placements``, ``mm_batch``, ``mm_trans_int``, ``mm_trans_fp8``,
-       ``mm_trans_e2m1``, ``mm_mem_slow_memory``, ``mm_dr7_u8_mem``,
-       ``dr2_b_mem_resident_a``, ``dr3_load_error_mem_waiter``,
-       ``dr9_trans_contention``, ``dr14_mem_matmul_younger_error``,
-       ``err_mm_prefetch``, ``err_mm_c_store``, ``abort_every_engine``,
-       ``random_ring_every_command``
-     - They fail on the small build and are listed in
-       ``dv/tests/known_failures.txt``, because decode fails matmuls with
-       operands in memory, batches or transposes with FIELD. The model
-       runs them with ``Model::full_matmul`` set. Their commands that the
-       design runs today match the model. None of them has run on a
-       design that executes these matmuls, so the tests themselves are
-       unproven against one.
-   * - Concurrency cases DR-1, DR-3 and DR-14
-     - ``dr1_slow_loads``, ``dr3_load_error_waiter`` and
-       ``err_post_in_flight`` pass, but the design runs one load, store or
-       matmul at a time, so they do not yet reach concurrent dispatch.
-       Their orderings are checked again once the region scoreboard is
-       built.
-   * - ``dr14_younger_error_in_flight``, ``dr3_error_array_busy``
-     - Fail on the small build and are listed in
-       ``dv/tests/known_failures.txt``. Records, registers and memory match
-       the model, but the error response arrives before the younger matmul
-       starts (ACTIVE 0) or after the older one has finished, because one
-       load, store or matmul runs at a time, so the concurrent case of the
-       review is not reached.
-   * - ``conc_load_matmul_overlap``, ``dma_load_stream_rate``
-     - Fail on the small build (the large build was not run) and are
-       listed in ``dv/tests/known_failures.txt``. A load and an
-       independent matmul took 18,702 busy cycles together against 10,653
-       and 8,267 alone (bound 12,719), and 48 loads of 256 beats kept the
-       DMA read channel at 0.940 beats per cycle at latency 0 and 0.542 at
-       latency 200 (bound 0.95), because one load, store or matmul runs at
-       a time.
+   * - ``abort_every_engine``
+     - Fails on the small build and is listed in
+       ``dv/tests/known_failures.txt``. Its abort case needs loads and
+       stores in flight beside a matmul's operand reads and C writes, which
+       does not happen while one load, store or matmul runs at a time.
+   * - Matmuls with operands in memory, batches or transposes on the large
+       build
+     - The top-level tests that run them (``mm_placements``, ``mm_batch``,
+       ``mm_trans_*``, ``mm_mem_slow_memory``, ``mm_dr7_u8_mem``,
+       ``err_mm_prefetch``, ``err_mm_c_store`` and others) were run on the
+       small build only. ``make test-seq`` runs the sequencer on both
+       builds against stand-ins.
+   * - Concurrent dispatch on the large build
+     - ``conc_load_matmul_overlap``, ``dma_load_stream_rate``,
+       ``dr14_younger_error_in_flight`` and ``dr3_error_array_busy`` were
+       run on the small build only. ``make test-ctrl`` covers concurrent
+       dispatch, grants, DR-3, DR-14 and record pipelining on both builds
+       with engine stand-ins.
 
 Targets
 -------
@@ -413,8 +418,13 @@ Targets
        not the target, gives 87.2%, because its drain of four-byte
        results bounds the tiles.
    * - 80% with operands from memory at 200-cycle latency, both builds
-     - Not measured, because the sequencer's memory operands are not
-       built. ``make perf`` prints it as not measured and fails.
+     - Not measured on the design. ``make seq-rate`` estimates the large
+       build against timing stand-ins (doc/units/seq.rst): 90.5% with C in
+       the scratchpad and 86.0% with C in memory when the staging region
+       is half the scratchpad, 83.7% with C in memory and a 1,023 KiB
+       region, and 49% with a quarter, where A cannot stay resident. The
+       small build cannot hold A resident beside the B and C buffers for
+       this GEMM, so it streams A once per N tile.
    * - 90% on a reduced 256 x 128 x 256 INT8 GEMM with INT32 C, small
        build (not the target)
      - 96.3% (ACTIVE 32,768 in 34,016 cycles of the matmul alone),

@@ -689,5 +689,6 @@ void random_every(Tb& tb, uint32_t commands, bool full, bool errors = false) {
 JM_TEST(random_ring_every_command) { random_every(tb, tb.options.long_run ? 300 : 60, true); }
 JM_TEST(random_ring_built_commands) { random_every(tb, tb.options.long_run ? 300 : 60, false); }
 JM_TEST(random_ring_command_errors) { random_every(tb, tb.options.long_run ? 400 : 160, false, true); }
+JM_TEST(random_ring_every_command_errors) { random_every(tb, tb.options.long_run ? 400 : 160, true, true); }
 
 }  // namespace jm

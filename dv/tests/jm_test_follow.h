@@ -2,26 +2,24 @@
 
 #include <string>
 
-#include "jm_test_util.h"
+#include "jm_test_order.h"
 
 namespace jm {
 
-// error responses to bursts of a load or store, which must then not be DONE
-inline uint32_t dma_error_responses(Tb& tb, uint32_t slot) {
-  uint8_t bytes[64];
-  tb.model.mem.read(tb.model.ring_base() + 64ull * slot, bytes, 64);
-  if (bytes[0] != kOpLoad && bytes[0] != kOpStore) return 0;
-  auto get = [&](int offset, int size) {
-    uint64_t value = 0;
-    for (int i = 0; i < size; i++) value |= uint64_t(bytes[offset + i]) << (8 * i);
-    return value;
-  };
-  uint64_t low = get(8, 8) / tb.cfg.bus_bytes * tb.cfg.bus_bytes;
-  uint64_t high = get(8, 8) + (get(22, 2) - 1) * get(28, 4) + (get(20, 2) - 1) * get(24, 4) + get(4, 4);
-  uint8_t id = bytes[0] == kOpLoad ? kIdDmaRead : kIdDmaWrite;
+// error responses to bursts of a load, store or matmul, which must then not be DONE
+inline uint32_t error_responses(Tb& tb, uint32_t slot) {
+  Cmd cmd;
+  tb.model.mem.read(tb.model.ring_base() + 64ull * slot, cmd.bytes.data(), 64);
+  std::vector<Extent> extents;
+  if (!command_extents(tb.cfg, cmd, &extents)) return 0;
   uint32_t count = 0;
-  for (const ErrorEvent& event : tb.axi.error_events)
-    count += event.id == id && event.burst_addr >= low && event.burst_addr < high;
+  for (const Extent& extent : extents) {
+    if (!extent.memory) continue;
+    uint64_t low = extent.low / tb.cfg.bus_bytes * tb.cfg.bus_bytes;
+    uint8_t id = extent.write ? kIdDmaWrite : kIdDmaRead;
+    for (const ErrorEvent& event : tb.axi.error_events)
+      count += event.id == id && event.burst_addr >= low && event.burst_addr < extent.high;
+  }
   return count;
 }
 
@@ -36,7 +34,7 @@ inline void follow_records(Tb& tb, uint32_t first, uint32_t count, bool failures
     tb.check(record.slot == slot, "record at slot " + std::to_string(slot) + " names slot " +
                                       std::to_string(record.slot));
     if (record.status == kDone) {
-      uint32_t errors = dma_error_responses(tb, slot);
+      uint32_t errors = error_responses(tb, slot);
       tb.check(errors == 0, "slot " + std::to_string(slot) + " is DONE after " + std::to_string(errors) +
                                 " error responses to its bursts");
       tb.model.set_retire_limit(1);
