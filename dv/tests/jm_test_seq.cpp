@@ -284,6 +284,226 @@ JM_TEST(mm_trans_fp8) {
 
 JM_TEST(mm_trans_e2m1) { transpose_set(tb, kFmtE2m1, kFmtE2m1); }
 
+namespace {
+
+uint32_t staging_field(uint64_t addr, uint32_t kib) { return uint32_t(addr / 64) | kib << 14; }
+
+void clear_halt(Tb& tb) {
+  tb.write_reg(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlClearError);
+  tb.write_reg(reg::kIntStatus, 0x3FF);
+}
+
+// runs the ring, checks that the model retires the matmul with the cause the staging rule
+// gives, and clears the halt of a failed matmul
+void staging_run(Tb& tb, const std::vector<Cmd>& ring, const Cmd& matmul, uint8_t cause,
+                 const std::string& text, uint64_t work) {
+  size_t first = tb.model.records.size();
+  mm_run(tb, ring, work);
+  uint16_t tag = uint16_t(cmd_field(matmul, 2, 2));
+  bool found = false;
+  for (size_t i = first; i < tb.model.records.size(); i++) {
+    const Record& record = tb.model.records[i];
+    if (record.tag != tag || record.status == kCancelled) continue;
+    found = true;
+    tb.check(record.cause == cause, text + ": model gives " + cause_name(record.cause) +
+                                        ", the staging rule " + cause_name(cause));
+  }
+  tb.check(found, text + ": no record of the matmul");
+  if (tb.model.halted()) clear_halt(tb);
+}
+
+// smallest staging sizes worked by hand from the buffer table, large and small build
+struct StagingEdge {
+  uint8_t flags;
+  uint8_t a_fmt;
+  uint8_t b_fmt;
+  uint8_t output;
+  uint32_t kib[2];
+};
+
+// each matmul at its smallest staging region and at one KiB less
+void size_edges(Tb& tb, const std::vector<StagingEdge>& edges) {
+  bool large = tb.cfg.build == 0;
+  for (const StagingEdge& edge : edges) {
+    uint32_t kib = edge.kib[large ? 0 : 1];
+    for (uint32_t less = 0; less < 2; less++) {
+      MmSpace space(tb, kib);
+      MmShape shape = mm_shape(edge.flags, edge.a_fmt, edge.b_fmt, 2 * (large ? 64 : 32) + 5,
+                               tb.cfg.cols + 3, 3 * tb.cfg.rows + 1);
+      shape.output = edge.output;
+      MmPlan plan = space.plan(shape);
+      plan.args.staging = staging_field(space.staging_addr, kib - less);
+      plan.matmul = cmd_matmul(uint16_t(cmd_field(plan.matmul, 2, 2)), plan.args);
+      staging_run(tb, mm_ring(plan), plan.matmul, less ? kCauseField : kCauseNone,
+                  mm_text(shape) + " staging " + std::to_string(kib - less) + " KiB", plan.work);
+    }
+  }
+}
+
+// Regions of a matmul, each in its own slot of the scratchpad: A, B, C, A scales, B scales and
+// the vectors. The sizes are multiples of 64 bytes, so a staging region can end exactly where
+// one starts.
+struct StagingLayout {
+  MatmulArgs args;
+  uint64_t slot_bytes;
+  uint32_t kib;
+  uint64_t start[6];
+  uint64_t end[6];
+};
+
+StagingLayout staging_layout(Tb& tb, uint8_t memory_flag) {
+  StagingLayout layout;
+  MatmulArgs& mm = layout.args;
+  uint32_t line = tb.cfg.line_bytes;
+  bool large = tb.cfg.build == 0;
+  layout.slot_bytes = large ? 0x18000 : 0x8000;
+  layout.kib = large ? 32 : 8;
+  mm.flags = memory_flag | kMmAScaled | kMmBScaled;
+  mm.a_fmt = kFmtE4m3;
+  mm.b_fmt = kFmtE5m2;
+  mm.output = kOutFp32 | 0x60;
+  mm.m = 64;
+  mm.n = 2 * tb.cfg.cols;
+  mm.k = 64;
+  mm.a_stride = 64;
+  mm.b_stride = round_up(mm.n, line);
+  mm.c_stride = 4 * mm.n;
+  uint64_t bytes[6] = {64ull * mm.a_stride, 64ull * mm.b_stride, 64ull * mm.c_stride, 2ull * mm.m,
+                       2ull * mm.n, round_up(4 * mm.n, line) + 4ull * mm.n};
+  for (int i = 0; i < 6; i++) {
+    layout.start[i] = (i + 1) * layout.slot_bytes;
+    layout.end[i] = layout.start[i] + bytes[i];
+  }
+  mm.a_addr = memory_flag & kMmAMem ? kSourceBase : layout.start[0];
+  mm.b_addr = layout.start[1];
+  mm.c_addr = memory_flag & kMmCMem ? kDestBase : layout.start[2];
+  mm.a_scale_addr = uint32_t(layout.start[3]);
+  mm.b_scale_addr = uint32_t(layout.start[4]);
+  mm.vec_addr = uint32_t(layout.start[5]);
+  return layout;
+}
+
+}  // namespace
+
+// Staging region rule: the smallest legal size and one KiB less, a region that touches each
+// scratchpad region of the command by one line or ends next to it, the span of a batched operand,
+// and the end of the scratchpad. Commands that pass run on undefined data, so only their records
+// and the halt state are compared.
+JM_TEST(mm_staging_edges) {
+  start_engine(tb);
+  uint16_t tag = 0x100;
+  size_edges(tb, {
+      {kMmAMem | kMmBMem | kMmCMem, kFmtInt8, kFmtInt8, kOutFp32, {48, 7}},
+      {kMmAMem | kMmBMem | kMmCMem, kFmtE2m1, kFmtE2m1, kOutFp32, {56, 8}},
+      {kMmCMem, kFmtUint8, kFmtUint8, kOutInt8, {8, 2}},
+      {kMmAMem, kFmtInt8, kFmtUint8, kOutInt32, {8, 2}},
+      {kMmBMem, kFmtE4m3, kFmtE5m2, kOutFp32, {8, 2}},
+      {kMmAMem | kMmBMem, kFmtE5m2, kFmtE4m3, kOutBf16, {16, 4}},
+      {kMmBMem | kMmCMem, kFmtE4m3, kFmtE4m3, kOutE4m3, {16, 4}},
+  });
+
+  // a region of A, B, C, the scales and the vectors overlapped by the first or the last line of
+  // the staging region, or next to it
+  for (int kind = 0; kind < 6; kind++) {
+    StagingLayout layout = staging_layout(tb, kind == 2 ? kMmAMem : kMmCMem);
+    uint64_t bytes = 1024ull * layout.kib;
+    uint64_t first_line = layout.start[kind];
+    uint64_t last_line = (layout.end[kind] - 1) / 64 * 64;
+    struct Place {
+      uint64_t addr;
+      uint8_t cause;
+      const char* text;
+    };
+    const Place places[] = {{first_line + 64 - bytes, kCauseField, "over the first line of"},
+                            {last_line, kCauseField, "over the last line of"},
+                            {first_line - bytes, kCauseNone, "below"},
+                            {round_up(uint32_t(layout.end[kind]), 64), kCauseNone, "above"}};
+    const char* names[] = {"A", "B", "C", "the A scales", "the B scales", "the vectors"};
+    for (const Place& place : places) {
+      MatmulArgs mm = layout.args;
+      mm.staging = staging_field(place.addr, layout.kib);
+      Cmd matmul = cmd_matmul(tag++, mm);
+      staging_run(tb, {matmul}, matmul, place.cause,
+                  std::string("staging ") + place.text + " " + names[kind], 4000);
+    }
+  }
+
+  // resident A over two batches with a gap of one staging region between them
+  {
+    StagingLayout layout = staging_layout(tb, kMmCMem);
+    MatmulArgs mm = layout.args;
+    uint64_t bytes = 1024ull * layout.kib;
+    uint64_t batch_bytes = 64ull * mm.a_stride + bytes;
+    mm.batch = 2;
+    mm.a_batch_stride = uint32_t(batch_bytes / 64);
+    mm.c_batch_stride = 64 * mm.c_stride / 64;
+    struct Place {
+      uint64_t addr;
+      uint8_t cause;
+      const char* text;
+    };
+    const Place places[] = {{layout.end[0], kCauseField, "in the gap between the batches of A"},
+                            {mm.a_addr + batch_bytes + 64 - bytes, kCauseField,
+                             "over the first line of the second batch of A"},
+                            {mm.a_addr + batch_bytes + 64ull * mm.a_stride, kCauseNone,
+                             "above the second batch of A"}};
+    for (const Place& place : places) {
+      mm.staging = staging_field(place.addr, layout.kib);
+      Cmd matmul = cmd_matmul(tag++, mm);
+      staging_run(tb, {matmul}, matmul, place.cause, std::string("staging ") + place.text, 8000);
+    }
+  }
+
+  // the end of the scratchpad, and the cause order of FIELD before RANGE
+  {
+    StagingLayout layout = staging_layout(tb, kMmCMem);
+    MatmulArgs mm = layout.args;
+    uint64_t spad = tb.cfg.spad_bytes;
+    uint64_t bytes = 1024ull * layout.kib;
+    struct Place {
+      uint32_t staging;
+      uint8_t cause;
+      const char* text;
+    };
+    const Place places[] = {
+        {staging_field(spad - bytes, layout.kib), kCauseNone, "ending at the end of the scratchpad"},
+        {staging_field(spad - bytes + 1024, layout.kib), kCauseRange, "1 KiB past the end"},
+        {staging_field(spad - bytes + 64, layout.kib), kCauseRange, "64 bytes past the end"},
+        {0x3FFFu | layout.kib << 14, kCauseRange, "at the largest base"},
+        {0x3FFFu | 1u << 14, kCauseField, "too small and past the end"},
+        {staging_field(layout.start[1], 1023), kCauseField, "of 1023 KiB over B"},
+    };
+    for (const Place& place : places) {
+      mm.staging = place.staging;
+      Cmd matmul = cmd_matmul(tag++, mm);
+      staging_run(tb, {matmul}, matmul, place.cause, std::string("staging ") + place.text, 4000);
+    }
+  }
+
+  // no operand in memory: the region is not checked
+  {
+    StagingLayout layout = staging_layout(tb, 0);
+    MatmulArgs mm = layout.args;
+    for (uint32_t staging : {0u, staging_field(layout.start[0], 1), 0xFFFFFFu}) {
+      mm.staging = staging;
+      Cmd matmul = cmd_matmul(tag++, mm);
+      staging_run(tb, {matmul}, matmul, kCauseNone, "staging " + hex(staging) + " with nothing in memory",
+                  4000);
+    }
+  }
+}
+
+// the buffer rows of transposed operands at the smallest staging region
+JM_TEST(mm_staging_trans_edges) {
+  start_engine(tb);
+  size_edges(tb, {
+      {kMmAMem | kMmBMem | kMmCMem | kMmATrans, kFmtE2m1, kFmtE2m1, kOutFp32, {64, 8}},
+      {kMmBMem | kMmBTrans, kFmtE4m3, kFmtE5m2, kOutFp32, {8, 1}},
+      {kMmAMem | kMmATrans, kFmtInt8, kFmtInt8, kOutInt32, {8, 1}},
+      {kMmBMem | kMmBTrans | kMmCMem, kFmtUint8, kFmtUint8, kOutInt32, {40, 5}},
+  });
+}
+
 // long latency with reordering across IDs and backpressure on every channel
 JM_TEST(mm_mem_slow_memory) {
   tb.axi.cfg.max_latency = 200;
@@ -306,7 +526,8 @@ JM_TEST(mm_mem_slow_memory) {
   run_shapes(tb, shapes);
 }
 
-// u8 x u8 at K = 65,536 with every element 255 sums to 0xFE010000, with A and B in memory
+// u8 x u8 at K = 65,536 with every element 255 sums to 0xFE010000, with A and B in memory, and
+// random elements near 255 give sums above 2^31 in every column
 JM_TEST(mm_dr7_u8_mem) {
   start_engine(tb);
   MmSpace space(tb, tb.cfg.spad_bytes / 4 / 1024);
@@ -333,6 +554,26 @@ JM_TEST(mm_dr7_u8_mem) {
     uint32_t got = size == 4 ? tb.axi.mem.read32(result) : tb.axi.mem.read8(result);
     tb.check(got == expected[i], mm_text(shape) + " gives " + hex(got) + ", expected " +
                                      hex(expected[i]));
+  }
+
+  // elements from 240 to 255 give unsigned sums between 0xE1000000 and 0xFE010000
+  for (uint8_t flags : {uint8_t(kMmAMem | kMmBMem | kMmCMem), uint8_t(kMmAMem | kMmBMem | kMmBTrans)}) {
+    space.rewind();
+    MmShape shape = mm_shape(flags, kFmtUint8, kFmtUint8, 3, 5, k);
+    shape.output = flags & kMmCMem ? kOutInt32 : kOutBf16;
+    MmPlan plan = space.plan(shape);
+    uint64_t a_bytes = uint64_t(shape.m) * k;
+    uint64_t b_bytes = uint64_t(shape.n) * k;
+    std::vector<uint8_t> data(a_bytes + b_bytes);
+    for (auto& byte : data) byte = uint8_t(tb.random(240, 255));
+    tb.mem_write(plan.args.a_addr, data.data(), a_bytes);
+    tb.mem_write(plan.args.b_addr, data.data() + a_bytes, b_bytes);
+    mm_run(tb, mm_ring(plan), plan.work);
+    if (shape.output != kOutInt32) continue;
+    for (uint32_t i = 0; i < shape.m * shape.n; i++) {
+      uint32_t got = tb.axi.mem.read32(plan.c_mem + 4ull * i);
+      tb.check(got > 0xE0000000u, mm_text(shape) + " sum " + hex(got) + " below 0xE0000000");
+    }
   }
 }
 
