@@ -164,6 +164,26 @@ std::vector<Operand> matmul_operands(const MatmulFields& f) {
   };
 }
 
+// bytes of the staging buffers for tile height t and group g, each buffer held twice
+uint64_t staging_need(const MatmulFields& f, const BuildCfg& cfg, uint64_t t, uint64_t g) {
+  bool fp8 = f.a_fmt == kFmtE4m3 || f.a_fmt == kFmtE5m2;
+  bool split = fp8 && cfg.build == 1;
+  uint64_t k_pass = f.a_fmt == kFmtE2m1 || split ? 2 * cfg.rows : cfg.rows;
+  uint64_t n_tile = split ? cfg.cols / 2 : cfg.cols;
+  uint64_t line = cfg.line_bytes;
+  auto row = [&](uint8_t format, uint64_t count) {
+    return std::max(format == kFmtE2m1 ? count / 2 : count, line);
+  };
+  uint64_t group = g * k_pass;
+  uint64_t bytes = 0;
+  if (f.flags & kFlagAMem)
+    bytes += f.flags & kFlagATrans ? group * row(f.a_fmt, t) : t * row(f.a_fmt, group);
+  if (f.flags & kFlagBMem)
+    bytes += f.flags & kFlagBTrans ? n_tile * row(f.b_fmt, group) : group * row(f.b_fmt, n_tile);
+  if (f.flags & kFlagCMem) bytes += t * std::max<uint64_t>(n_tile * kOutBytes[f.out_fmt], line);
+  return 2 * bytes;
+}
+
 }  // namespace
 
 BuildCfg BuildCfg::make(int build) {
@@ -259,6 +279,7 @@ void Model::reset() {
   int_enable_ = 0;
   for (auto& sem : sem_) sem = 0;
   std::fill(spad_undefined.begin(), spad_undefined.end(), 1);
+  clear_accesses();
 }
 
 bool Model::reg_defined(uint32_t offset) const {
@@ -413,11 +434,16 @@ bool Model::write_record(uint32_t slot, uint16_t tag, uint8_t status, uint8_t ca
       mem.read(ring_base_ + 64ull * younger, bytes, 64);
       mark_destination_undefined(bytes);
     }
+    // the records of up to three later commands may already be in flight and may land
+    uint32_t later = (slot + 1) & mask();
+    for (int i = 0; i < kRecordsInFlight - 1 && later != tail_; i++, later = (later + 1) & mask())
+      mem_undefined.fill(cq_base_ + 8ull * later, 1, 8);
     return false;
   }
   uint8_t bytes[8] = {uint8_t(slot), uint8_t(slot >> 8), uint8_t(tag), uint8_t(tag >> 8),
                       status,        cause,             0,            0};
   mem.write(addr, bytes, 8);
+  mem_undefined.fill(addr, 0, 8);
   records.push_back(Record{uint16_t(slot), tag, status, cause});
   head_ = (slot + 1) & mask();
   retired_++;
@@ -433,6 +459,7 @@ void Model::fail(uint32_t slot, uint16_t tag, uint8_t cause) {
     uint8_t bytes[64];
     mem.read(ring_base_ + 64ull * younger, bytes, 64);
     mark_destination_undefined(bytes);
+    track_memory(younger, bytes);
     if (!write_record(younger, 0, kCancelled, 0)) return;
   }
   latch_error(cause, slot, !axi_cause);
@@ -444,8 +471,10 @@ void Model::abort() {
     uint8_t bytes[64];
     mem.read(ring_base_ + 64ull * head_, bytes, 64);
     mark_destination_undefined(bytes);
+    track_memory(head_, bytes);
     if (!write_record(head_, 0, kAborted, 0)) break;
   }
+  clear_accesses();
   int_status_ |= reg::kIntAbortDone;
 }
 
@@ -454,10 +483,68 @@ void Model::fail_head(uint8_t cause) {
   mem.read(ring_base_ + 64ull * head_, bytes, 64);
   uint16_t tag = uint16_t(field(bytes, 2, 2));
   mark_destination_undefined(bytes);
-  fail(head_, cause >= kCauseFetchSlverr && cause <= kCauseFetchDecerr ? 0 : tag, cause);
+  bool fetched = cause < kCauseFetchSlverr || cause > kCauseFetchDecerr;
+  if (fetched) track_memory(head_, bytes);
+  fail(head_, fetched ? tag : 0, cause);
+  if (halted_ || head_ == tail_) clear_accesses();
 }
 
 void Model::run() {
+  run_ring();
+  // a drained ring orders everything before it against everything after it
+  if (halted_ || head_ == tail_) clear_accesses();
+}
+
+void Model::add_access(uint32_t slot, uint64_t low, uint64_t high, bool write) {
+  if (low >= high) return;
+  auto it = epoch_accesses_.lower_bound(low > longest_access_ ? low - longest_access_ : 0);
+  for (; it != epoch_accesses_.end() && it->first < high; ++it) {
+    const MemAccess& other = it->second;
+    if (other.slot == slot || !(other.write || write) || other.high <= low) continue;
+    char text[120];
+    std::snprintf(text, sizeof text, "slots %u and %u meet on memory at 0x%llx", other.slot, slot,
+                  (unsigned long long)std::max(low, other.low));
+    if (memory_hazards.size() < 16) memory_hazards.push_back(text);
+    return;
+  }
+  epoch_accesses_.emplace(low, MemAccess{low, high, slot, write});
+  longest_access_ = std::max(longest_access_, high - low);
+}
+
+void Model::track_memory(uint32_t slot, const uint8_t* bytes) {
+  uint8_t opcode = bytes[0];
+  if (opcode == kOpFence || opcode == kOpInterrupt || opcode == kOpSignal) clear_accesses();
+  if ((opcode == kOpLoad || opcode == kOpStore) && check_dma(bytes) == kCauseNone) {
+    DmaFields f = dma_fields(bytes);
+    bool write = opcode == kOpStore;
+    // many rows are taken as their bounding range
+    if (uint64_t(f.count1) * f.count2 > 4096) {
+      add_access(slot, f.mem_addr,
+                 f.mem_addr + uint64_t(f.count2 - 1) * f.mem_stride2 +
+                     uint64_t(f.count1 - 1) * f.mem_stride1 + f.row_bytes,
+                 write);
+      return;
+    }
+    for (uint32_t i2 = 0; i2 < f.count2; i2++) {
+      for (uint32_t i1 = 0; i1 < f.count1; i1++) {
+        uint64_t row = f.mem_addr + uint64_t(i2) * f.mem_stride2 + uint64_t(i1) * f.mem_stride1;
+        add_access(slot, row, row + f.row_bytes, write);
+      }
+    }
+  } else if (opcode == kOpMatmul && check_matmul(bytes) == kCauseNone) {
+    MatmulFields f = matmul_fields(bytes);
+    auto operands = matmul_operands(f);
+    for (uint32_t batch = 0; batch < f.batch; batch++)
+      for (int side = 0; side < 3; side++)
+        if (operands[side].memory)
+          add_access(slot, operands[side].start(batch), operands[side].end(batch), side == 2);
+  } else if (opcode == kOpSignal && (bytes[1] & 1) && check_sync(bytes) == kCauseNone) {
+    uint64_t addr = field(bytes, 16, 8);
+    add_access(slot, addr, addr + 4, true);
+  }
+}
+
+void Model::run_ring() {
   while (enable_ && !halted_ && head_ != tail_) {
     if (retire_limit_ == 0) return;
     uint32_t slot = head_;
@@ -474,7 +561,9 @@ void Model::run() {
     }
 
     uint8_t cause = kCauseNone;
-    if (!execute(slot, bytes, &cause)) {
+    bool done = execute(slot, bytes, &cause);
+    if (!blocked_) track_memory(slot, bytes);
+    if (!done) {
       if (blocked_) return;
       mark_destination_undefined(bytes);
       fail(slot, tag, cause);
@@ -512,7 +601,7 @@ uint8_t Model::check_matmul(const uint8_t* bytes) const {
   if (fp && f.out_fmt == 0) return kCauseField;
 
   // what the design as built supports
-  if (!full_matmul && ((f.flags & 0x1F) || f.batch != 1)) return kCauseField;
+  if (!full_matmul && (f.flags & (kFlagATrans | kFlagBTrans))) return kCauseField;
   if (!conversion_built && (f.out_fmt != (fp ? 1 : 0) || (f.output & 0x60) || f.function != 0))
     return kCauseField;
   if (check_matmul_output(bytes, false)) return kCauseField;
@@ -529,19 +618,18 @@ uint8_t Model::check_matmul(const uint8_t* bytes) const {
     if (op.base % line || op.stride % line || op.stride < op.row_bytes) return kCauseField;
   }
 
-  // the staging region must not share a byte with any scratchpad input or output
+  // staging region at least the buffers of the smallest tile, sharing no byte with a scratchpad
+  // operand over all its batches, its scales or its vectors
   bool staged = f.flags & kFlagsMem;
   uint64_t blocks = (f.k + kBlockK - 1) / kBlockK;
   if (staged) {
-    if (f.staging_bytes == 0) return kCauseField;
+    uint64_t t_min = cfg.build == 0 ? 64 : 32;
+    if (f.staging_bytes < staging_need(f, cfg, t_min, 1)) return kCauseField;
     uint64_t low = f.staging_addr;
     uint64_t high = f.staging_addr + f.staging_bytes;
     auto overlaps = [&](uint64_t start, uint64_t end) { return start < high && end > low; };
-    for (const Operand& op : operands) {
-      if (op.memory) continue;
-      for (uint32_t batch = 0; batch <= last; batch++)
-        if (overlaps(op.start(batch), op.end(batch))) return kCauseField;
-    }
+    for (const Operand& op : operands)
+      if (!op.memory && overlaps(op.start(0), op.end(last))) return kCauseField;
     if ((f.flags & kFlagAScaled) && overlaps(f.a_scale_addr, f.a_scale_addr + f.m * blocks))
       return kCauseField;
     if ((f.flags & kFlagBScaled) && overlaps(f.b_scale_addr, f.b_scale_addr + f.n * blocks))

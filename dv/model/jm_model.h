@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -74,6 +75,9 @@ enum Cause : uint8_t {
 };
 
 enum AxiResp : uint8_t { kOkay = 0, kSlverr = 2, kDecerr = 3 };
+
+// completion record writes that can be outstanding at a time
+constexpr int kRecordsInFlight = 4;
 
 // traffic classes by AXI ID
 enum AxiId : uint8_t { kIdFetch = 0x0, kIdDmaRead = 0x4, kIdRecord = 0x8, kIdDmaWrite = 0xC };
@@ -152,11 +156,27 @@ class Model {
   // output conversion, channel vectors, special functions and post-process as specified for the
   // finished design; when false they fail with FIELD as the design is built now
   bool conversion_built = true;
-  // operands in memory, batches and transposed operands as specified for the finished design;
-  // when false such matmuls fail with FIELD as the design is built now
-  bool full_matmul = false;
+  // when false, matmuls with a transposed operand fail with FIELD
+  bool full_matmul = true;
+  // Pairs of commands whose memory accesses meet with no fence, signal, interrupt or empty ring
+  // between them. Their order is undefined, so a ring that holds one can give results other
+  // than the model's once commands overlap.
+  std::vector<std::string> memory_hazards;
 
  private:
+  struct MemAccess {
+    uint64_t low;
+    uint64_t high;
+    uint32_t slot;
+    bool write;
+  };
+  void run_ring();
+  void track_memory(uint32_t slot, const uint8_t* bytes);
+  void add_access(uint32_t slot, uint64_t low, uint64_t high, bool write);
+  void clear_accesses() {
+    epoch_accesses_.clear();
+    longest_access_ = 0;
+  }
   bool error_hit(uint64_t addr, uint64_t bytes, uint8_t id, uint8_t* resp) const;
   bool execute(uint32_t slot, const uint8_t* bytes, uint8_t* cause);
   uint8_t check_dma(const uint8_t* bytes) const;
@@ -195,6 +215,9 @@ class Model {
   uint32_t int_enable_ = 0;
   uint32_t sem_[16] = {};
   int retire_limit_ = -1;
+  // accesses since the last ordering point by start address, and the longest of them
+  std::multimap<uint64_t, MemAccess> epoch_accesses_;
+  uint64_t longest_access_ = 0;
 };
 
 // bytes where the two images differ outside the undefined mask, at most limit of them

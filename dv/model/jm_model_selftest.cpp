@@ -189,7 +189,6 @@ void placement_check(int build, std::mt19937_64& rng) {
   for (int iter = 0; iter < 40; iter++) {
     jm::Model plain(jm::BuildCfg::make(build));
     jm::Model full(jm::BuildCfg::make(build));
-    full.full_matmul = true;
     setup(plain);
     setup(full);
     Ring plain_ring{plain};
@@ -247,7 +246,7 @@ void placement_check(int build, std::mt19937_64& rng) {
     uint64_t fc = take(flags & 4, 0x50000000, 64ull * c_batch * batch);
     uint64_t fa_scale = take(false, 0, m * blocks);
     uint64_t fb_scale = take(false, 0, n * blocks);
-    uint32_t staging_kib = 16;
+    uint32_t staging_kib = full.cfg.spad_bytes / 8 / 1024;
     uint32_t staging_units = (full.cfg.spad_bytes - staging_kib * 1024) / 64;
 
     place(plain, false, pa_scale, a_scales);
@@ -325,8 +324,9 @@ void placement_check(int build, std::mt19937_64& rng) {
            "staging region defined after a matmul with operands in memory");
   }
 
-  // as built, the same command fails with FIELD
+  // without full_matmul a transposed operand fails with FIELD
   jm::Model built(jm::BuildCfg::make(build));
+  built.full_matmul = false;
   setup(built);
   Ring ring{built};
   uint8_t cmd[64] = {jm::kOpMatmul, 0x08};
@@ -338,6 +338,78 @@ void placement_check(int build, std::mt19937_64& rng) {
 
 }  // namespace
 
+// smallest staging region worked by hand from the buffer table, and its overlap and range causes
+void staging_check() {
+  struct Case {
+    int build;
+    uint8_t flags;
+    uint8_t a_fmt;
+    uint8_t b_fmt;
+    uint8_t out_fmt;
+    uint32_t smallest_kib;
+  };
+  const Case cases[] = {
+      {0, 0x07, 0, 0, 1, 48},  {0, 0x0F, 4, 4, 1, 64}, {1, 0x07, 0, 0, 0, 7},
+      {1, 0x12, 2, 3, 1, 1},   {1, 0x01, 4, 4, 1, 2},  {1, 0x1C, 1, 1, 5, 2},
+  };
+  for (const Case& c : cases) {
+    for (int less = 0; less < 2; less++) {
+      jm::Model model(jm::BuildCfg::make(c.build));
+      setup(model);
+      Ring ring{model};
+      uint32_t kib = c.smallest_kib - less;
+      uint8_t cmd[64] = {jm::kOpMatmul, c.flags};
+      cmd[4] = uint8_t(c.a_fmt | c.b_fmt << 4);
+      cmd[5] = c.out_fmt;
+      put(cmd, 8, 99, 2);
+      put(cmd, 10, 99, 2);
+      put(cmd, 12, 99, 2);
+      put(cmd, 16, c.flags & 1 ? 0x40000000 : 0, 6);
+      put(cmd, 22, c.flags & 2 ? 0x48000000 : 0x8000, 6);
+      put(cmd, 28, c.flags & 4 ? 0x50000000 : 0x10000, 6);
+      put(cmd, 34, 128, 3);
+      put(cmd, 37, 128, 3);
+      put(cmd, 40, 512, 3);
+      put(cmd, 61, (model.cfg.spad_bytes - 64 * 1024) / 64 | kib << 14, 3);
+      ring.push(cmd);
+      model.run();
+      bool field = model.halted() && model.records[0].cause == jm::kCauseField;
+      if (less ? !field : model.halted()) {
+        std::printf("model self-test: build %d flags 0x%02x staging %u KiB\n", c.build, c.flags, kib);
+        expect(false, "smallest staging region not where the buffer table puts it");
+      }
+    }
+  }
+
+  // B resident from 0x8000 over two batches with a gap, A and C in memory
+  const uint32_t starts[] = {0x8000 + 0x4000, 0x8000 + 0x5000 + 0x1000, 0x3F000};
+  const uint8_t causes[] = {jm::kCauseField, jm::kCauseField, jm::kCauseRange};
+  for (int i = 0; i < 3; i++) {
+    jm::Model model(jm::BuildCfg::make(1));
+    setup(model);
+    Ring ring{model};
+    uint8_t cmd[64] = {jm::kOpMatmul, 0x05};
+    put(cmd, 8, 31, 2);
+    put(cmd, 10, 31, 2);
+    put(cmd, 12, 127, 2);
+    put(cmd, 14, 1, 2);
+    put(cmd, 16, 0x40000000, 6);
+    put(cmd, 22, 0x8000, 6);
+    put(cmd, 28, 0x50000000, 6);
+    put(cmd, 34, 128, 3);
+    put(cmd, 37, 32, 3);
+    put(cmd, 40, 128, 3);
+    put(cmd, 46, 0x5000 / 64 + 0x1000 / 64, 3);
+    put(cmd, 61, starts[i] / 64 | 8u << 14, 3);
+    ring.push(cmd);
+    model.run();
+    if (!model.halted() || model.records[0].cause != causes[i]) {
+      std::printf("model self-test: staging at 0x%x\n", starts[i]);
+      expect(false, "staging overlap or range cause");
+    }
+  }
+}
+
 int main() {
   std::mt19937_64 rng(7);
   gemm_check(0, rng);
@@ -345,6 +417,7 @@ int main() {
   dma_check(rng);
   placement_check(0, rng);
   placement_check(1, rng);
+  staging_check();
   error_check();
   std::printf("%s model self-test seed=7\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
