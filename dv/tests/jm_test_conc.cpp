@@ -563,7 +563,19 @@ JM_TEST(abort_every_engine) {
     ring = ring + resident.stores;
     uint64_t load_low = space.mem_next;
     ring.push_back(reload(space, resident.loads[1]));
+
+    // a long load and store of their own keep both DMA engines busy beside the streamed matmul
+    uint32_t stream_bytes = 2048 * tb.cfg.bus_bytes;
+    uint32_t quiet = space.spad_take(stream_bytes / 2);
+    uint32_t landing = space.spad_take(stream_bytes);
+    uint64_t source = space.mem_take(stream_bytes);
+    tb.mem_random(source, stream_bytes);
+    ring.push_back(cmd_load_row(space.tag++, source, landing, stream_bytes));
     uint64_t load_high = space.mem_next;
+    uint64_t store_low = space.dest_take(stream_bytes / 2);
+    ring.push_back(cmd_store_row(space.tag++, store_low, quiet, stream_bytes / 2));
+    uint64_t store_high = space.dest_next;
+    work += 2 * stream_bytes / tb.cfg.bus_bytes;
     ring.push_back(cmd_signal_mem(space.tag++, space.dest_take(64), 0x5EED0000u + round));
     ring.push_back(cmd_fence(space.tag++));
 
@@ -571,7 +583,7 @@ JM_TEST(abort_every_engine) {
     auto every_engine = [&]() {
       AxiMem& axi = tb.axi;
       bool stores = axi.writes_in(resident.c_mem, resident.c_mem + resident.c_bytes) ||
-                    axi.writes_in(post_low, post_high);
+                    axi.writes_in(post_low, post_high) || axi.writes_in(store_low, store_high);
       return stores && axi.reads_in(load_low, load_high) && axi.reads_in(prefetch_low, prefetch_high) &&
              axi.writes_in(streamed.c_mem, streamed.c_mem + streamed.c_bytes);
     };
@@ -584,7 +596,7 @@ JM_TEST(abort_every_engine) {
 
 namespace {
 
-// random rings of every command type, sized so that every command fits below the staging region
+// Random rings of every command type, sized so that every command fits below the staging region.
 // With errors, one DMA read or write burst in 50 gets an error response, and the model follows
 // the records of the design.
 void random_every(Tb& tb, uint32_t commands, bool full, bool errors = false) {
