@@ -24,8 +24,9 @@ struct MmShape {
   uint32_t n = 1;
   uint32_t k = 1;
   uint32_t batch = 1;
-  // A shared by every batch (a_batch_stride 0)
+  // A or B shared by every batch (batch stride 0)
   bool shared_a = false;
+  bool shared_b = false;
   // memory rows start off the bus width and are padded by a few bytes
   bool unaligned = false;
   // every operand byte, -1 for random bytes

@@ -89,7 +89,8 @@ MmPlan MmSpace::plan(const MmShape& shape) {
     uint64_t stride = s.memory ? s.row_bytes + (shape.unaligned ? tb.random(1, 9) : 0)
                                : round_up(uint32_t(s.row_bytes), line);
     uint64_t one = uint64_t(s.rows - 1) * stride + s.row_bytes;
-    uint32_t batch_units = side == 0 && shape.shared_a ? 0 : units_of(one) + tb.random(0, 1);
+    bool shared = (side == 0 && shape.shared_a) || (side == 1 && shape.shared_b);
+    uint32_t batch_units = shared ? 0 : units_of(one) + tb.random(0, 1);
     uint64_t extent = uint64_t(shape.batch - 1) * 64 * batch_units + one;
     *s.stride = uint32_t(stride);
     *s.batch_stride = batch_units;
@@ -258,6 +259,7 @@ JM_TEST(mm_batch) {
       MmShape shape = mm_shape(place, 0, 0, r + 2, c + 3, r + 9);
       shape.batch = batch;
       shape.shared_a = batch == 3;
+      shape.shared_b = batch == 4 && place != kMmBMem;
       shapes.push_back(shape);
     }
     MmShape fp = mm_shape(kMmATrans | kMmBMem, kFmtE2m1, kFmtE2m1, 5, c, 2 * r + 1);
@@ -267,8 +269,29 @@ JM_TEST(mm_batch) {
   run_shapes(tb, shapes);
 }
 
+namespace {
+
+// the other format pairs with each transpose on a random placement
+void transpose_mixes(Tb& tb, const std::vector<std::pair<uint8_t, uint8_t>>& pairs) {
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  std::vector<MmShape> shapes;
+  for (const auto& pair : pairs) {
+    for (uint8_t trans : {kMmATrans, kMmBTrans, uint8_t(kMmATrans | kMmBTrans)}) {
+      uint8_t place = uint8_t(tb.random(0, 7));
+      uint8_t scaled = is_fp_format(pair.first) ? uint8_t(tb.random(0, 3) << 5) : 0;
+      shapes.push_back(mm_shape(trans | place | scaled, pair.first, pair.second, r + 7, c + 2,
+                                3 * r + 3));
+    }
+  }
+  run_shapes(tb, shapes);
+}
+
+}  // namespace
+
 JM_TEST(mm_trans_int) {
   transpose_set(tb, kFmtInt8, kFmtInt8);
+  transpose_mixes(tb, {{kFmtInt8, kFmtUint8}, {kFmtUint8, kFmtInt8}, {kFmtUint8, kFmtUint8}});
   MmSpace space(tb);
   MmPlan plan = space.plan(mm_shape(kMmATrans | kMmBTrans, kFmtUint8, kFmtInt8, 7, 9, 70));
   mm_run(tb, mm_ring(plan), plan.work);
@@ -276,6 +299,7 @@ JM_TEST(mm_trans_int) {
 
 JM_TEST(mm_trans_fp8) {
   transpose_set(tb, kFmtE4m3, kFmtE5m2);
+  transpose_mixes(tb, {{kFmtE4m3, kFmtE4m3}, {kFmtE5m2, kFmtE5m2}, {kFmtE5m2, kFmtE4m3}});
   MmSpace space(tb);
   MmPlan plan = space.plan(mm_shape(kMmATrans | kMmBTrans | kMmAScaled | kMmBScaled, kFmtE5m2,
                                     kFmtE4m3, 9, 7, 96));
