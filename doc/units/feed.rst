@@ -1,7 +1,7 @@
 Operand feeder
 ==============
 
-The feeder (``jm_feed``) turns each pass from the sequencer into one weight tile in the PE array, one set of B block scales and one activation row per row of the tile. Passes enter a four-entry pass queue. Each entry holds the pass and its weight bank, and the bank alternates pass by pass across tiles, commands and aborts. Nine agents walk the queue in order: the weight walker, the column buffer, the weight writer, the activation walker, the transpose buffer, the A scale walker, the A scale picker and the launcher. The column buffer and the transpose buffer pass over entries without b_trans or a_trans. An entry is freed when the launcher has launched the last row of its pass and every agent has moved past it.
+The feeder (``jm_feed``) turns each pass from the sequencer into one weight tile in the PE array, one set of B block scales and one activation row per row of the tile. Passes enter a four-entry pass queue. Each entry holds the pass and its weight bank, and the bank alternates pass by pass across tiles, commands and aborts. Eight agents walk the queue in order: the weight walker, the column buffer, the weight writer, the activation walker, the transpose buffer, the A scale walker, the A scale picker and the launcher. The column buffer and the transpose buffer pass over entries without b_trans or a_trans. An entry is freed when the launcher has launched the last row of its pass and every agent has moved past it.
 
 .. list-table::
    :header-rows: 1
@@ -129,7 +129,7 @@ With a_trans stored row k0 + k holds element k of every activation row. The tran
      - 128
      - 128
      - 2 x 128 rows x 64 bytes
-   * - Small, INT8
+   * - Small, INT8 and UINT8
      - 16
      - 32
      - 2 x 64 rows x 32 bytes
@@ -184,7 +184,7 @@ Timing
      - R + 8 cycles
    * - Launch rate with no scratchpad stalls and passes of at least 24 rows and of at least the weight load
      - one row per cycle, no bubble between passes of a tile
-   * - Launch rate with a_trans, same conditions, rows a multiple of the full block
+   * - Launch rate with a_trans, same conditions, pass starting at a line and rows a multiple of the full block
      - one row per cycle, no bubble between passes of a tile
    * - Weight load of a pass
      - R cycles, 2R for E2M1 and small-build FP8, plus one cycle per B scale line
