@@ -180,7 +180,8 @@ module jm_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_eng_abort |-> !dma_cmd_done_valid && !dma_seq_done_valid);
 
-  // every done belongs to the oldest accepted descriptor of its queue, loads and stores alike
+  // every done belongs to the oldest accepted descriptor of its queue, loads and stores alike,
+  // and none is missing once the DMA is idle
   jm_job_t cmd_jobs[$];
   jm_job_t seq_jobs[$];
 
@@ -189,6 +190,9 @@ module jm_dma_chk
       cmd_jobs.delete();
       seq_jobs.delete();
     end else begin
+      assert (!dma_cmd_idle || (cmd_jobs.size() == 0 && seq_jobs.size() == 0))
+      else $error("idle with %0d command and %0d sequencer descriptors not done", cmd_jobs.size(),
+                  seq_jobs.size());
       if (dma_cmd_done_valid) begin
         assert (cmd_jobs.size() != 0 && cmd_jobs[0] == dma_cmd_done_job)
         else $error("command queue done for slot %0d out of order", dma_cmd_done_job.slot);

@@ -255,6 +255,29 @@ class Bench {
     if (stats_busy_aborts_ == before) fail("abort phase never saw both engines busy");
   }
 
+  // one long store ahead of many short loads in the sequencer queue, so the loads finish first
+  // and their dones wait for the store
+  void run_held_phase() {
+    Knobs knobs;
+    knobs.latency_min = 200;
+    knobs.latency_max = 300;
+    knobs.desc_valid = 100;
+    knobs_ = knobs;
+    set_error_pages(0);
+    for (int i = 0; i < 26; i++) {
+      Desc desc;
+      desc.slot = next_slot_++;
+      desc.store = (i % 13) == 0;
+      desc.row = desc.store ? 65536 : 64 + static_cast<uint32_t>(rng_() % 200);
+      desc.mem = kMemBase + (desc.store ? kMemHalf : 0) + static_cast<uint64_t>(i) * 65536 + rng_() % 64;
+      desc.spad = (desc.store ? kSpadHalf : 0) + static_cast<uint32_t>(i) * 512 + rng_() % 64;
+      apply_reference(desc);
+      stats_descriptors_++;
+      pending_[1].push_back(desc);
+    }
+    run_pending(Abort::kNone);
+  }
+
   // both queues full of one direction, checking the order in which their first bursts leave
   void run_priority_phase(bool store) {
     Knobs knobs;
@@ -971,7 +994,7 @@ int main(int argc, char **argv) {
     bench.reset();
     for (int phase = 0; phase < phases; phase++) {
       Knobs knobs;
-      int kind = phase % 6;
+      int kind = phase % 7;
       if (kind == 1) knobs.error_pages = 150;
       if (kind == 2) {
         knobs.ar_ready = knobs.r_valid = knobs.aw_ready = knobs.w_ready = knobs.b_valid = 30;
@@ -983,7 +1006,9 @@ int main(int argc, char **argv) {
       if (kind == 4) {
         bench.run_abort_busy_phase();
       } else if (kind == 5) {
-        bench.run_priority_phase(phase % 12 == 11);
+        bench.run_priority_phase(phase % 14 == 12);
+      } else if (kind == 6) {
+        bench.run_held_phase();
       } else {
         bench.run_random_phase(knobs, 24, kind == 3);
       }
