@@ -14,9 +14,10 @@ SYN_LIBERTY := $(addprefix $(SYN_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib
 	fakeram7_256x256.lib fakeregfile_128x64.lib)
 # the CORDIC stage joins once the special-function unit has a file list
 SYN_SFU_F := $(wildcard rtl/sfu/sfu.f)
+SYN_EXTRA_F := $(SYN_SFU_F) $(wildcard rtl/sb/sb.f)
 
 SYN_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/keep_units.tcl \
-	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f $(SYN_SFU_F))
+	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f $(SYN_EXTRA_F))
 
 # blocks timed on their own, then as timing models inside the tops
 SYN_UNITS := pe fp32_add colred_col_large colred_col_small acc_slice_large acc_slice_small
@@ -35,10 +36,19 @@ syn_design_acc_slice_small := jm_acc_slice
 syn_params_acc_slice_small := BUILD jm_pkg::JM_BUILD_SMALL
 
 ifneq ($(SYN_SFU_F),)
-SYN_UNITS += cordic_stage
+SYN_UNITS += cordic_stage sfu_lane
 syn_design_cordic_stage := jm_sfu_stage
 syn_params_cordic_stage := ITERATION 1
+syn_design_sfu_lane := jm_sfu_lane
 endif
+
+ifneq ($(wildcard rtl/sb/sb.f),)
+SYN_UNITS += sb
+syn_design_sb := jm_sb
+endif
+
+# a lane holds 73 CORDIC stages, which ABC maps one at a time
+SYN_KEEP := $(SYN_TOPS) sfu_lane
 
 syn_blocks_large := pe:jm_pe colred_col_large:jm_colred_col acc_slice_large:jm_acc_slice
 syn_blocks_small := pe:jm_pe colred_col_small:jm_colred_col acc_slice_small:jm_acc_slice
@@ -48,8 +58,8 @@ syn_design_top_small := jm_mxu_top
 syn_params_top_small := BUILD jm_pkg::JM_BUILD_SMALL
 ifneq ($(SYN_SFU_F),)
 ifneq ($(shell grep -l "^ *jm_sfu " rtl/vpu/jm_vpu.sv),)
-syn_blocks_large += cordic_stage:jm_sfu_stage
-syn_blocks_small += cordic_stage:jm_sfu_stage
+syn_blocks_large += sfu_lane:jm_sfu_lane
+syn_blocks_small += sfu_lane:jm_sfu_lane
 endif
 endif
 syn_blocks_top_large := $(syn_blocks_large)
@@ -72,8 +82,8 @@ synth: $(foreach top,$(SYN_TOPS),$(SYN_DIR)/$(top).v) \
 syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) JM_VARIANT=$(1) \
 	JM_DESIGN=$(syn_design_$(1)) JM_PARAMS="$(syn_params_$(1))" \
-	JM_BLACKBOXES="$(call syn_block_designs,$(1))" JM_EXTRA_F="$(SYN_SFU_F)" \
-	JM_KEEP_UNITS=$(if $(filter $(1),$(SYN_TOPS)),1,0) $(SYN_RESULTS)/$(1)/1_2_yosys.v
+	JM_BLACKBOXES="$(call syn_block_designs,$(1))" JM_EXTRA_F="$(SYN_EXTRA_F)" \
+	JM_KEEP_UNITS=$(if $(filter $(1),$(SYN_KEEP)),1,0) $(SYN_RESULTS)/$(1)/1_2_yosys.v
 
 syn_netlist_rule = \
 	@mkdir -p $(SYN_DIR); \
