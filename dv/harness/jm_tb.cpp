@@ -447,6 +447,9 @@ void Tb::compare_with_model() {
 
   check_small_writes();
 
+  for (const auto& text : model.memory_hazards) check(false, "result depends on command order: " + text);
+  model.memory_hazards.clear();
+
   auto diffs = compare_mem(model.mem, axi.mem, model.mem_undefined, 16);
   for (const auto& diff : diffs)
     check(false, "memory " + hex(diff.addr) + " is " + hex(diff.actual) + ", expected " +
