@@ -26,10 +26,13 @@ extents of load, store and matmul commands in a pipeline of its own, so
 the multiplies of counts by strides do not share a cycle with anything
 else. Commands leave decode in ring order. Loads and stores go to the DMA
 as ``jm_dma_desc_t``, matmuls to the sequencer as ``jm_mm_desc_t``, and
-the other opcodes are executed in the command processor. Until the region
-scoreboard exists, a load, store or matmul is dispatched only when no other
-one is in flight. Retirement is in ring order and writes one 8-byte record
-per command through the AXI master.
+the other opcodes are executed in the command processor. Every scratchpad
+range of a command is registered in the region scoreboard in ring order,
+and loads and stores, matmuls and post-processes each wait in a queue of
+their own until the scoreboard grants them, so independent commands run at
+the same time (``doc/units/cmd.rst``). Retirement is in ring order and
+writes one 8-byte record per command through the AXI master, several at a
+time.
 
 ``jm_axi_mst`` merges four requesters onto the AXI4 master: command fetch
 and DMA reads on the read side, records and signal writes and DMA writes on

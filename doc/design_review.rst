@@ -24,12 +24,12 @@ The state of every test is in ``dv/tests/README.rst``.
        matmul can likewise overwrite its resident A panel between N tiles.
      - Every scratchpad range of a command is registered at decode, in
        ring order, so age is ring order. A queue head enters its engine
-       only when all its ranges are granted. Until the scoreboard exists,
-       one load, store or matmul runs at a time.
+       only when all its ranges are granted.
      - top-level ``dr1_slow_loads`` (slow read data, fast writes, a load
-       into A after the matmul, small build); ``make test-sb`` and
-       ``make formal-sb`` (scoreboard unit, not yet connected, ordering
-       proved to 16 cycles)
+       into A after the matmul, small build); ``make test-ctrl``
+       concurrent (every engine handshake checked against the ranges of
+       older unfinished commands); ``make test-sb`` and ``make formal-sb``
+       (scoreboard unit, ordering proved to 16 cycles)
    * - DR-2
      - high
      - A load at the DMA queue head waits for a running matmul's read of
@@ -40,9 +40,11 @@ The state of every test is in ``dv/tests/README.rst``.
        store traffic has its own DMA queue, served first. Scoreboard
        entries are reserved for the oldest command's tiles.
      - top-level ``dr2_b_mem_resident_a`` (matmul with B in memory and
-       resident A, a load into A and a post-process of C, listed as a
-       known failure); top-level ``pp_dr2_drain`` (post-process commands
-       of C queued behind and between matmuls, small build)
+       resident A, a load into A and a post-process of C, small build);
+       top-level ``pp_dr2_drain`` (post-process commands
+       of C queued behind and between matmuls, small build); ``make
+       test-ctrl`` concurrent (heads wait for their grants outside the
+       engines)
    * - DR-3
      - high
      - SLVERR on burst 5 of a load while a matmul that reads its region
@@ -58,10 +60,10 @@ The state of every test is in ``dv/tests/README.rst``.
        ``err_store_write``, ``err_fetch``, ``err_record``,
        ``err_signal_write``, ``err_random_reads``, ``abort_dma`` (small
        build); ``dr3_load_error_mem_waiter`` (the same with B and C in
-       memory, listed as a known failure); ``dr3_error_array_busy`` (a
-       younger matmul in the array and a waiter behind it, listed as a
-       known failure until commands overlap); ``random_ring_errors``; DMA
-       unit test error phases
+       memory); ``dr3_error_array_busy`` (a
+       younger matmul in the array and a waiter behind it);
+       ``random_ring_errors``; DMA unit test error phases; ``make
+       test-ctrl`` failing load with a waiter
    * - DR-4
      - high
      - SLVERR on the write of command 7's record gives command 7 a second
@@ -104,7 +106,9 @@ The state of every test is in ``dv/tests/README.rst``.
        (sums near 2^29, raw INT32); top-level ``cvt_dr7_u8_sum``
        (K = 65,536 with transposed B, INT8 and FP32 outputs);
        ``cvt_uint32_limits`` (0xFE010000 and other UINT32 sums above 2^31
-       converted by a post-process)
+       converted by a post-process); top-level ``mm_dr7_u8_mem``
+       (K = 65,536 with A and B in memory, plain and transposed, sums
+       from 0xE1000000 to 0xFE010000 as INT32, INT8, FP32 and BF16)
    * - DR-8
      - critical
      - Large build, FP8, M = N = 512, K = 128: a tile computes in 1,024
@@ -123,11 +127,14 @@ The state of every test is in ``dv/tests/README.rst``.
      - A row is launched only when all its elements and scales are
        present, decided once per row, and fixed delay lines give the skew.
        Transposed A is gathered a block at a time into a double buffer.
-     - ``make test-feed`` (row launch under 30% to 80% scratchpad
-       refusal); top-level ``dr9_trans_contention`` (transposed A, B and
-       both for INT8, FP8 and E2M1 beside loads and post-processes) and
-       ``mm_trans_int``, ``mm_trans_fp8``, ``mm_trans_e2m1``, listed as
-       known failures
+     - ``make test-feed`` (transposed A and B at 30%, 55% and 80%
+       scratchpad refusal with every element checked, then no bubble
+       with the scratchpad free); top-level ``dr9_trans_contention``
+       (transposed A, B and both for INT8, FP8 and E2M1 beside loads and
+       post-processes, which stand in for refusals because the top level
+       cannot force them) and
+       ``mm_trans_int``, ``mm_trans_fp8``, ``mm_trans_e2m1`` (small
+       build)
    * - DR-10
      - medium
      - 512 cubed INT8 with C stored to memory: the last tile's store waits
@@ -136,8 +143,12 @@ The state of every test is in ``dv/tests/README.rst``.
      - Drain and store proceed in row groups. The first N tile runs in
        64-row sub-tiles behind the arriving A panel, the last tile in
        shorter sub-tiles.
-     - ``make perf`` (90% in the scratchpad, 80% from memory printed as
-       not measured)
+     - ``make perf`` (``gemm_512_spad`` against 90% in the scratchpad,
+       ``gemm_512_memory`` against 80% with A, B and C in memory at
+       200-cycle latency, both builds);
+       ``make seq-rate`` estimates the schedule against timing
+       stand-ins. Row-group stores are not built, and only a matmul with
+       a resident A runs its last N tile in shorter tiles.
    * - DR-11
      - high
      - Neither build can be laid out, nor the large build synthesized flat,
@@ -153,8 +164,8 @@ The state of every test is in ``dv/tests/README.rst``.
        target with a streaming run.
      - The target stays as written and is listed as missed for capacity.
        The streaming figure is reported beside it under its own name.
-     - ``make perf`` prints the capacity miss and the streamed figure,
-       which is not measured until operands in memory are built
+     - ``make perf`` prints the capacity miss (``gemm_512_spad``) and
+       the streamed figure (``gemm_512_streamed``) on the small build
    * - DR-13
      - medium
      - Two carry-propagate CORDIC iterations in one stage take about
@@ -170,14 +181,14 @@ The state of every test is in ``dv/tests/README.rst``.
        command 1's failure is never reported.
      - An error stops only the failing command and younger ones. Engines
        keep serving older commands until they retire, then drain and
-       halt. Abort alone stops everything at once. One engine command at a
-       time, as built now, meets this trivially.
+       halt. Abort alone stops everything at once. Queue heads older than
+       the failing command are still dispatched, and the drain starts when
+       the FAILED record has been written.
      - top-level ``err_younger_during_matmul`` (small build);
        ``dr14_mem_matmul_younger_error`` (A and C in memory, SLVERR
-       halfway through a younger load, listed as a known failure);
+       halfway through a younger load, small build);
        ``dr14_younger_error_in_flight`` (the error must arrive while the
-       matmul has rows left, listed as a known failure until commands
-       overlap)
+       matmul has rows left); ``make test-ctrl`` younger error
    * - DR-15
      - medium
      - Large build, FP4 with scales, M = 2, K = 32. A pass covers four
@@ -197,7 +208,8 @@ The state of every test is in ``dv/tests/README.rst``.
      - Memory accesses of different commands are ordered only by an
        intervening fence, signal or interrupt command, and stores and
        matmuls retire only after their last write response. The model
-       and the random tests follow this rule.
+       and the random tests follow this rule, and every top-level
+       comparison fails where two commands meet on memory without one.
      - top-level ``order_fence``, ``random_ring``,
        ``random_ring_slow_memory``, ``random_ring_errors`` (small build)
    * - DR-17

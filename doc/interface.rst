@@ -448,11 +448,11 @@ scratchpad (RANGE otherwise). An operand in memory may start at any byte
 address and have any row stride, but its extent over all batches must end
 at or below 2^48 (FIELD otherwise).
 
-The design as built executes matmuls with A, B and C in the scratchpad,
-batch 1 and no transposes, with INT8 or UINT8 inputs, or with FP8 or E2M1
-inputs and block scales on either operand, and with every output format,
-channel scale, bias and function. It fails every other matmul with cause
-FIELD (doc/known_issues.rst).
+The design as built executes every legal matmul: A, B and C each in the
+scratchpad or in memory, any batch count, A and B stored plain or
+transposed, INT8 or UINT8 inputs, or FP8 or E2M1 inputs with block scales
+on either operand, and every output format, channel scale, bias and
+function.
 
 Staging region
 ^^^^^^^^^^^^^^
@@ -499,14 +499,35 @@ is the row size rounded up to at least L:
      - T
      - max(Nt o, L)
 
-Each present buffer is held twice, and the six buffers are placed from S0
-upwards in the order A0, A1, B0, B1, C0, C1, each starting where the one
-before ends. The space needed is Need(T, G) = 2 (A + B + C) over the
-present buffers. T is the largest power of two from T_MIN to 512 with
-Need(T, 1) <= S that is not above M rounded up to a power of two (T_MIN if
-that is smaller), where T_MIN is 64 on the large build and 32 on the small
-build. G is then the largest of 1, 2, 4 and 8 with Need(T, G) <= S. All
-candidates are compared in parallel, so no division is made.
+Each present buffer is held twice. Need(T, G) = 2 (A + B + C) over the
+present buffers is the space they take. The choice is made in this order,
+with every candidate compared in parallel and no division:
+
+1. T is the largest power of two from T_MIN to 512 with Need(T, 1) <= S
+   that is not above M rounded up to a power of two (T_MIN if that is
+   smaller). T_MIN is 64 on the large build and 32 on the small build.
+2. A is held resident when a_mem is set, a_trans is 0, and all of A for one
+   batch, W = M ceil(K e / L) L bytes, fits beside the B and C buffers:
+   W + Need'(T', 1) <= S for some T' of the range and cap of step 1, where
+   Need' leaves out the A buffers. T is then the largest such T'. One
+   buffer of W bytes (rows of ceil(K e / L) L bytes) replaces the two A
+   buffers, and A is read once per batch. The first N tile of each batch
+   then runs in tiles of T_MIN rows, so that computing follows the
+   arriving rows, and so does the last N tile of each batch when B is in
+   the scratchpad or held in panels (step 4), so that its drains and
+   stores are short.
+3. G is the largest of 1, 2, 4 and 8 with Need(T, G) <= S, or with
+   W + Need'(T, G) <= S when A is resident.
+4. B is held for a whole N tile when b_mem is set and two B panels fit
+   beside A and C at T and G. A panel is K rows of max(Nt e, L) bytes, or
+   with b_trans Nt rows of ceil(K e / L) L bytes. The two panels replace the
+   two B buffers and alternate by N tile.
+
+The buffers are placed from S0 upwards in the order A (two buffers or the
+resident A), B (two buffers or two panels), C0 and C1, each starting where
+the one before ends. With only C in memory a K group is the whole of K.
+These choices set only the order and size of the reads and writes in
+memory, never a result.
 
 Legality of the staging region, checked when an operand is in memory:
 
@@ -526,7 +547,9 @@ Legality of the staging region, checked when an operand is in memory:
      - RANGE
 
 Because Need(T_MIN, 1) is at most 64 KiB on the large build and 8 KiB on
-the small build, one eighth of the scratchpad is always enough. As an
+the small build, one eighth of the scratchpad is always enough. A resident
+A of a 512 x 512 x 512 INT8 matmul takes 256 KiB, so such a matmul needs
+about half the scratchpad as staging region to hold it. As an
 example, INT8 inputs with A, B and C in memory and FP32 output need 48 KiB
 at T_MIN on the large build (two A buffers of 64 x 64 bytes, two B
 buffers of 64 x 64 bytes and two C buffers of 64 x 256 bytes).
@@ -677,8 +700,9 @@ Completion records
 
 Every command that retires writes one 8-byte record at CQ_BASE + 8 slot, as
 one single-beat AXI write with ID 0x8 whose WSTRB covers exactly those
-8 bytes. Records are written in ring order. RING_HEAD advances past a
-command and RETIRED increments when its record write returns OKAY.
+8 bytes. Records are written in ring order, and up to four record writes
+are outstanding at a time. RING_HEAD advances past a command and RETIRED
+increments when its record write returns OKAY.
 
 .. list-table::
    :header-rows: 1
@@ -711,8 +735,14 @@ command ordered against the scratchpad ranges of older commands: a command
 never reads scratchpad bytes before an older command's write to them has
 completed, and never writes bytes that an older command still has to read.
 Two commands whose scratchpad ranges overlap therefore behave as if run
-one after the other in ring order. The design as built runs one load,
-store or matmul at a time, which satisfies this rule.
+one after the other in ring order.
+
+Loads and stores, matmuls and post-processes each wait in a queue of their
+own in ring order. The command at the head of a queue enters its engine
+once no scratchpad range of an older, unfinished command conflicts with one
+of its own, so commands without such a conflict run at the same time. A
+strided range is taken as its bounding range, so two strided ranges that
+interleave without sharing a byte still order their commands.
 
 Memory accesses of different commands are not ordered against each other
 except by an intervening fence, semaphore signal or interrupt command. A
@@ -762,7 +792,9 @@ Errors
 
 A failing command gets a FAILED record with its cause. Every command older
 than it still completes and retires normally, because the engines keep
-serving older commands. Nothing younger is dispatched. Once every older
+serving older commands. No younger command is dispatched once the failure
+is known, and younger commands that were already dispatched are stopped by
+the drain and retire as CANCELLED like the others. Once every older
 command has retired, the engine stops the array, the sequencer and the
 DMA, accepts every outstanding read beat and write response until none is
 left, and then retires every younger command up to the RING_TAIL value at
@@ -779,8 +811,13 @@ FIELD and RANGE.
 
 A completion record write that fails latches cause RECORD_SLVERR or
 RECORD_DECERR with ERR_INDEX the slot of that record, and the engine halts
-after the drain without writing any further record. Every command has at
-most one record, and every command without one is at or after ERR_INDEX.
+after the drain without issuing any further record. The records of up to
+three later commands can already be in flight. They may or may not land,
+and their responses are ignored, so RING_HEAD stays at ERR_INDEX and
+RETIRED does not count them. Every command before ERR_INDEX has exactly one
+record, and no record is written beyond ERR_INDEX + 3. CLEAR_ERROR resumes
+at RING_HEAD, so the commands from ERR_INDEX on run again and write their
+records again, over any that landed.
 
 Scratchpad bytes and memory bytes written by a FAILED, CANCELLED or ABORTED
 command are undefined. Everything else is exact.

@@ -2,6 +2,7 @@ rtl/jm_pkg.sv
 -f rtl/common/common.f
 -f rtl/regs/regs.f
 -f rtl/cmd/cmd.f
+-f rtl/sb/sb.f
 -f rtl/axi/axi.f
 -f rtl/dma/dma.f
 -f rtl/spad/spad.f

@@ -138,6 +138,25 @@ module jm_mxu_top
   logic dma_cmd_idle;
   logic seq_cmd_idle;
 
+  // region scoreboard
+  logic cmd_sb_reg_valid;
+  logic sb_cmd_reg_ready;
+  logic [CMD_ID_W-1:0] cmd_sb_reg_id;
+  logic [jm_cmd_pkg::REGION_W-1:0] cmd_sb_reg_region;
+  logic cmd_sb_reg_used;
+  logic cmd_sb_reg_write;
+  logic [SPAD_ADDR_W-1:0] cmd_sb_reg_base;
+  logic [SPAD_ADDR_W:0] cmd_sb_reg_end;
+  logic cmd_sb_reg_last;
+  logic cmd_sb_oldest_valid;
+  logic [CMD_ID_W-1:0] cmd_sb_oldest_id;
+  logic [jm_cmd_pkg::SB_RELEASES-1:0] cmd_sb_release_valid;
+  logic [jm_cmd_pkg::SB_RELEASES-1:0][CMD_ID_W-1:0] cmd_sb_release_id;
+  logic cmd_sb_flush_valid;
+  logic [jm_cmd_pkg::RETIRE_DEPTH-1:0] cmd_sb_flush_ids;
+  logic [jm_cmd_pkg::RETIRE_DEPTH-1:0] sb_cmd_granted;
+  logic sb_cmd_idle;
+
   // sequencer DMA queue
   logic seq_dma_desc_valid;
   logic seq_dma_desc_ready;
@@ -261,9 +280,58 @@ module jm_mxu_top
       .cmd_vpu_pp        (cmd_vpu_pp),
       .vpu_cmd_done_valid(vpu_cmd_done_valid),
       .vpu_cmd_done      (vpu_cmd_done),
-      .cmd_eng_abort     (cmd_eng_abort),
-      .dma_cmd_idle      (dma_cmd_idle),
-      .seq_cmd_idle      (seq_cmd_idle)
+      .cmd_eng_abort       (cmd_eng_abort),
+      .dma_cmd_idle        (dma_cmd_idle),
+      .seq_cmd_idle        (seq_cmd_idle),
+      .cmd_sb_reg_valid    (cmd_sb_reg_valid),
+      .sb_cmd_reg_ready    (sb_cmd_reg_ready),
+      .cmd_sb_reg_id       (cmd_sb_reg_id),
+      .cmd_sb_reg_region   (cmd_sb_reg_region),
+      .cmd_sb_reg_used     (cmd_sb_reg_used),
+      .cmd_sb_reg_write    (cmd_sb_reg_write),
+      .cmd_sb_reg_base     (cmd_sb_reg_base),
+      .cmd_sb_reg_end      (cmd_sb_reg_end),
+      .cmd_sb_reg_last     (cmd_sb_reg_last),
+      .cmd_sb_oldest_valid (cmd_sb_oldest_valid),
+      .cmd_sb_oldest_id    (cmd_sb_oldest_id),
+      .cmd_sb_release_valid(cmd_sb_release_valid),
+      .cmd_sb_release_id   (cmd_sb_release_id),
+      .cmd_sb_flush_valid  (cmd_sb_flush_valid),
+      .cmd_sb_flush_ids    (cmd_sb_flush_ids),
+      .sb_cmd_granted      (sb_cmd_granted),
+      .sb_cmd_idle         (sb_cmd_idle)
+  );
+
+  // releases and the flush come from flops inside jm_cmd
+  jm_sb #(
+      .ENTRIES (jm_cmd_pkg::SB_ENTRIES),
+      .RESERVED(jm_cmd_pkg::SB_RESERVED),
+      .ID_W    (CMD_ID_W),
+      .REGION_W(jm_cmd_pkg::REGION_W),
+      .ADDR_W  (SPAD_ADDR_W),
+      .RELEASES(jm_cmd_pkg::SB_RELEASES)
+  ) u_sb (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .cmd_sb_reg_valid      (cmd_sb_reg_valid),
+      .sb_cmd_reg_ready      (sb_cmd_reg_ready),
+      .cmd_sb_reg_id         (cmd_sb_reg_id),
+      .cmd_sb_reg_region     (cmd_sb_reg_region),
+      .cmd_sb_reg_used       (cmd_sb_reg_used),
+      .cmd_sb_reg_write      (cmd_sb_reg_write),
+      .cmd_sb_reg_base       (cmd_sb_reg_base),
+      .cmd_sb_reg_end        (cmd_sb_reg_end),
+      .cmd_sb_reg_last       (cmd_sb_reg_last),
+      .cmd_sb_oldest_valid   (cmd_sb_oldest_valid),
+      .cmd_sb_oldest_id      (cmd_sb_oldest_id),
+      .unit_sb_release_valid (cmd_sb_release_valid),
+      .unit_sb_release_id    (cmd_sb_release_id),
+      .unit_sb_release_all   ('1),
+      .unit_sb_release_region('0),
+      .cmd_sb_flush_valid    (cmd_sb_flush_valid),
+      .cmd_sb_flush_ids      (cmd_sb_flush_ids),
+      .sb_cmd_granted        (sb_cmd_granted),
+      .sb_cmd_idle           (sb_cmd_idle)
   );
 
   jm_axi_mst #(
@@ -411,6 +479,7 @@ module jm_mxu_top
       .seq_feed_pass_ready(seq_feed_pass_ready),
       .seq_feed_pass      (seq_feed_pass),
       .feed_seq_idle      (feed_seq_idle),
+      .feed_seq_row_launch(feed_regs_row_launch),
       .seq_acc_take_valid (seq_acc_take_valid),
       .seq_acc_take_half  (seq_acc_take_half),
       .acc_seq_owned      (acc_seq_owned),

@@ -352,8 +352,13 @@ package jm_pkg;
     logic [SEM_COUNT-1:0][31:0] sem;
   } jm_cmd_regs_t;
 
-  // engine identity of a dispatched command
-  typedef struct packed {logic [SLOT_W-1:0] slot;} jm_job_t;
+  // engine identity of a dispatched command, id is its retirement queue entry
+  localparam int unsigned CMD_ID_W = 3;
+
+  typedef struct packed {
+    logic [CMD_ID_W-1:0] id;
+    logic [SLOT_W-1:0] slot;
+  } jm_job_t;
 
   // DMA descriptor, byte addressed
   typedef struct packed {

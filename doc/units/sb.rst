@@ -15,7 +15,7 @@ The last RESERVED free entries are taken only by the command that ``cmd_sb_oldes
 Release and flush
 -----------------
 
-A release with ``unit_sb_release_all`` frees every entry of the command, and the command processor issues it when the command retires. A release without it frees the entries of one region of the command, when a unit reports that it has finished with that region. ``cmd_sb_flush_ids`` frees every entry of each command it names, in one cycle. The command processor flushes the commands younger than a failing one and, on abort, every command. A beat in the register stage is dropped by a release or a flush that names it, so no entry outlives its release.
+A release with ``unit_sb_release_all`` frees every entry of the command, and the command processor issues it when the command's engine reports it complete. A release without it frees the entries of one region of the command, when a unit reports that it has finished with that region. ``cmd_sb_flush_ids`` frees every entry of each command it names, in one cycle. The command processor flushes the commands younger than a failing one and, on abort, every command. A beat in the register stage is dropped by a release or a flush that names it, so no entry outlives its release.
 
 Ports
 -----
@@ -104,6 +104,11 @@ Use by the units
 
 A waiting command must hold no engine. The queues dispatch in ring order and look at the grant of their head only. Every conflict points to an older command and the oldest command has none, so the queues cannot deadlock as long as the oldest command's ranges fit in the table. The oldest command may register extra ranges after it was granted (tile ranges) only inside a range of its own of the same kind, and at most RESERVED of them at a time. A range outside its own ranges could overlap a younger command that was already granted.
 
+Integration
+-----------
+
+``jm_mxu_top`` instantiates the scoreboard with ENTRIES 26, RESERVED 2, ID_W 3 (the retirement queue index), REGION_W 3, ADDR_W 20 and RELEASES 3. The command processor drives every input from flops: one release port per engine (DMA, sequencer, post-processor) with ``unit_sb_release_all`` tied to 1, and the flush with every id while it holds ``cmd_eng_abort``. Region releases and tile ranges are not used, and the reserved entries only let the oldest command register while younger ones fill the table. The command processor waits for ``sb_cmd_idle`` before it leaves a drain. Its registration and dispatch are described in ``doc/units/cmd.rst``.
+
 Verification
 ------------
 
@@ -123,7 +128,7 @@ Verification
      - 8
      - 1 to 48 bytes
    * - wide
-     - 16
+     - 26
      - 2
      - 20
      - 1 to 300,000 bytes

@@ -27,8 +27,11 @@ module jm_cmd_chk
     input jm_axi_addr_t              cmd_axi_aw,
     input logic                      record_issue,
     input logic         [SLOT_W-1:0] record_slot,
-    input logic                      engine_busy_q,
-    input logic         [SLOT_W-1:0] engine_slot
+    input logic         [$clog2(jm_cmd_pkg::RECORD_DEPTH+1)-1:0] record_count,
+    input logic                      cmd_vpu_pp_valid,
+    input logic                      cmd_vpu_pp_ready,
+    input jm_pp_desc_t               cmd_vpu_pp,
+    input logic         [jm_cmd_pkg::RETIRE_DEPTH-1:0] sb_cmd_granted
 );
 
   // descriptors held until taken, unless the engines are told to abort
@@ -51,17 +54,22 @@ module jm_cmd_chk
       cmd_axi_aw
   ));
 
-  // one engine command at a time
-  assert property (@(posedge clk) disable iff (!rst_n) !(cmd_dma_desc_valid && cmd_seq_mm_valid));
-  assert property (@(posedge clk) disable iff (!rst_n) !(dma_cmd_done_valid && seq_cmd_done_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+      cmd_vpu_pp_valid && !cmd_vpu_pp_ready |=> cmd_vpu_pp_valid && $stable(
+      cmd_vpu_pp
+  ))
+  else $error("post-process descriptor dropped before ready");
 
-  // a completion names the command in flight
+  // a descriptor reaches its engine only while its command is granted
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
-      dma_cmd_done_valid && engine_busy_q |-> dma_cmd_done.job.slot == engine_slot)
-  else $error("DMA done for slot %0d, expected %0d", dma_cmd_done.job.slot, engine_slot);
+      cmd_dma_desc_valid |-> sb_cmd_granted[cmd_dma_desc.job.id])
+  else $error("DMA descriptor of id %0d without a grant", cmd_dma_desc.job.id);
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
-      seq_cmd_done_valid && engine_busy_q |-> seq_cmd_done.job.slot == engine_slot)
-  else $error("matmul done for slot %0d, expected %0d", seq_cmd_done.job.slot, engine_slot);
+      cmd_seq_mm_valid |-> sb_cmd_granted[cmd_seq_mm.job.id])
+  else $error("matmul descriptor of id %0d without a grant", cmd_seq_mm.job.id);
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+      cmd_vpu_pp_valid |-> sb_cmd_granted[cmd_vpu_pp.job.id])
+  else $error("post-process descriptor of id %0d without a grant", cmd_vpu_pp.job.id);
 
   // the head moves by one slot per retired command, or by a register write
   logic [SLOT_W-1:0] mask;
@@ -79,10 +87,11 @@ module jm_cmd_chk
   ) + 1)
   else $error("head jumped from %0d to %0d", $past(cmd_regs_status.head), cmd_regs_status.head);
 
-  // every record is written for the oldest command not yet retired
+  // records are issued in ring order from the oldest command not yet retired
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_issue |-> record_slot == cmd_regs_status.head)
-  else $error("record for slot %0d with head at %0d", record_slot, cmd_regs_status.head);
+      record_issue |-> record_slot == ((cmd_regs_status.head + SLOT_W'(record_count)) & mask))
+  else $error("record for slot %0d with head at %0d and %0d in flight", record_slot,
+              cmd_regs_status.head, record_count);
 
   // head write only while disabled and idle
   assert property (@(posedge clk) disable iff (!rst_n) regs_cmd_ctrl.head_we |-> !$past(

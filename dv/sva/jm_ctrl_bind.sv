@@ -78,6 +78,9 @@ bind jm_cmd jm_cmd_chk u_cmd_chk (
     .cmd_axi_aw        (cmd_axi_aw),
     .record_issue      (rec_issue),
     .record_slot       (wr_req.record.slot),
-    .engine_busy_q     (engine_busy_q),
-    .engine_slot       (rq_q[engine_index_q].slot)
+    .record_count      (rec_count_q),
+    .cmd_vpu_pp_valid  (cmd_vpu_pp_valid),
+    .cmd_vpu_pp_ready  (cmd_vpu_pp_ready),
+    .cmd_vpu_pp        (cmd_vpu_pp),
+    .sb_cmd_granted    (sb_cmd_granted)
 );

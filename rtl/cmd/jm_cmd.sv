@@ -47,11 +47,35 @@ module jm_cmd
     input  jm_done_t     vpu_cmd_done,
     output logic         cmd_eng_abort,
     input  logic         dma_cmd_idle,
-    input  logic         seq_cmd_idle
+    input  logic         seq_cmd_idle,
+
+    // region scoreboard
+    output logic                                  cmd_sb_reg_valid,
+    input  logic                                  sb_cmd_reg_ready,
+    output logic [    CMD_ID_W-1:0]               cmd_sb_reg_id,
+    output logic [    REGION_W-1:0]               cmd_sb_reg_region,
+    output logic                                  cmd_sb_reg_used,
+    output logic                                  cmd_sb_reg_write,
+    output logic [ SPAD_ADDR_W-1:0]               cmd_sb_reg_base,
+    output logic [   SPAD_ADDR_W:0]               cmd_sb_reg_end,
+    output logic                                  cmd_sb_reg_last,
+    output logic                                  cmd_sb_oldest_valid,
+    output logic [    CMD_ID_W-1:0]               cmd_sb_oldest_id,
+    output logic [ SB_RELEASES-1:0]               cmd_sb_release_valid,
+    output logic [ SB_RELEASES-1:0][CMD_ID_W-1:0] cmd_sb_release_id,
+    output logic                                  cmd_sb_flush_valid,
+    output logic [RETIRE_DEPTH-1:0]               cmd_sb_flush_ids,
+    input  logic [RETIRE_DEPTH-1:0]               sb_cmd_granted,
+    input  logic                                  sb_cmd_idle
 );
 
-  localparam int unsigned RQ_PTR_W = $clog2(RETIRE_DEPTH);
+  localparam int unsigned RQ_PTR_W = CMD_ID_W;
   localparam int unsigned RQ_COUNT_W = $clog2(RETIRE_DEPTH + 1);
+  localparam int unsigned REC_COUNT_W = $clog2(RECORD_DEPTH + 1);
+  localparam int unsigned ENGINES = 3;
+  localparam int unsigned ENGINE_DMA = 0;
+  localparam int unsigned ENGINE_MM = 1;
+  localparam int unsigned ENGINE_PP = 2;
 
   typedef enum logic [1:0] {
     ST_RUN = 2'd0,
@@ -62,6 +86,19 @@ module jm_cmd
 
   function automatic logic is_axi_cause(jm_cause_e cause);
     return (cause >= CAUSE_READ_SLVERR) && (cause <= CAUSE_RECORD_DECERR);
+  endfunction
+
+  function automatic logic [1:0] engine_of(jm_cmd_kind_e kind);
+    case (kind)
+      KIND_MM: return 2'd1;
+      KIND_PP: return 2'd2;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  // age in the retirement queue, 0 for the oldest entry
+  function automatic logic [RQ_PTR_W-1:0] age(logic [RQ_PTR_W-1:0] id, logic [RQ_PTR_W-1:0] oldest);
+    return id - oldest;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,6 +131,7 @@ module jm_cmd
   logic [AXI_ADDR_W-1:0] err_addr_q;
   logic [INT_W-1:0] int_set_q;
   logic [SEM_COUNT-1:0][31:0] sem_q;
+  logic eng_abort_q;
   logic busy;
 
   // fetch and decode
@@ -203,7 +241,11 @@ module jm_cmd
   logic [RQ_PTR_W-1:0] rq_wr_q;
   logic [RQ_PTR_W-1:0] rq_rd_q;
   logic [RQ_COUNT_W-1:0] rq_count_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the head entry is read for its error fields only
   jm_retire_t rq_head;
+  jm_retire_t rec_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rq_full;
   logic rq_push;
   jm_retire_t rq_push_entry;
@@ -212,52 +254,53 @@ module jm_cmd
   assign rq_head = rq_q[rq_rd_q];
   assign rq_full = (rq_count_q == RQ_COUNT_W'(RETIRE_DEPTH));
 
-  // engine in flight
-  logic engine_busy_q;
-  logic [RQ_PTR_W-1:0] engine_index_q;
-  logic done_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // one engine command is in flight, so the returned slot is only checked
-  jm_done_t done;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic take_done;
-  logic dma_valid_q;
-  jm_dma_desc_t dma_desc_q;
-  logic mm_valid_q;
-  jm_mm_desc_t mm_desc_q;
-  logic pp_valid_q;
-  jm_pp_desc_t pp_desc_q;
+  // engine completions
+  logic [ENGINES-1:0] done_valid;
+  jm_done_t [ENGINES-1:0] done;
 
-  assign done_valid = dma_cmd_done_valid || seq_cmd_done_valid || vpu_cmd_done_valid;
-  assign done = dma_cmd_done_valid ? dma_cmd_done :
-      (seq_cmd_done_valid ? seq_cmd_done : vpu_cmd_done);
-  assign take_done = done_valid && engine_busy_q && (state_q == ST_RUN);
+  assign done[ENGINE_DMA] = dma_cmd_done;
+  assign done[ENGINE_MM] = seq_cmd_done;
+  assign done[ENGINE_PP] = vpu_cmd_done;
+  assign done_valid = {vpu_cmd_done_valid, seq_cmd_done_valid, dma_cmd_done_valid} &
+      {ENGINES{state_q == ST_RUN}};
 
-  // dispatch
+  // issue in ring order
   logic sig_busy_q;
   logic [SLOT_W-1:0] sig_slot_q;
   logic [TAG_W-1:0] sig_tag_q;
   logic all_retired;
-  logic can_dispatch;
-  logic start_dma;
-  logic start_mm;
-  logic start_pp;
+  logic can_issue;
+  logic ranges_ready;
+  logic ranges_valid;
+  logic [ENGINES-1:0] queue_push;
+  logic [ENGINES-1:0] queue_push_ready;
   logic sem_add;
   logic int_command;
   logic sig_start;
   logic fail_dispatch;
   logic [31:0] wait_sem;
+  jm_dma_desc_t dma_push_desc;
+  jm_mm_desc_t mm_push_desc;
+  jm_pp_desc_t pp_push_desc;
 
   assign all_retired = (rq_count_q == '0) && !sig_busy_q;
-  assign can_dispatch = (state_q == ST_RUN) && !stop_q && !abort_req_q && dec_valid &&
-      !rq_full && !sig_busy_q;
+  assign can_issue = (state_q == ST_RUN) && !stop_q && !abort_req_q && dec_valid && !rq_full &&
+      !sig_busy_q;
   assign wait_sem = sem_q[dec.sem];
 
   always_comb begin
+    dma_push_desc = dec.dma;
+    dma_push_desc.job.id = rq_wr_q;
+    mm_push_desc = dec.mm;
+    mm_push_desc.job.id = rq_wr_q;
+    pp_push_desc = dec.pp;
+    pp_push_desc.job.id = rq_wr_q;
+  end
+
+  always_comb begin
     dec_ready = 1'b0;
-    start_dma = 1'b0;
-    start_mm = 1'b0;
-    start_pp = 1'b0;
+    queue_push = '0;
+    ranges_valid = 1'b0;
     sem_add = 1'b0;
     int_command = 1'b0;
     sig_start = 1'b0;
@@ -271,28 +314,13 @@ module jm_cmd
         cause: CAUSE_NONE,
         addr: '0
     };
-    if (can_dispatch) begin
+    if (can_issue) begin
       case (dec.kind)
-        KIND_DMA: begin
-          if (!engine_busy_q) begin
+        KIND_DMA, KIND_MM, KIND_PP: begin
+          if (ranges_ready && queue_push_ready[engine_of(dec.kind)]) begin
             dec_ready = 1'b1;
-            start_dma = 1'b1;
-            rq_push = 1'b1;
-            rq_push_entry.pending = 1'b1;
-          end
-        end
-        KIND_MM: begin
-          if (!engine_busy_q) begin
-            dec_ready = 1'b1;
-            start_mm = 1'b1;
-            rq_push = 1'b1;
-            rq_push_entry.pending = 1'b1;
-          end
-        end
-        KIND_PP: begin
-          if (!engine_busy_q) begin
-            dec_ready = 1'b1;
-            start_pp = 1'b1;
+            queue_push[engine_of(dec.kind)] = 1'b1;
+            ranges_valid = 1'b1;
             rq_push = 1'b1;
             rq_push_entry.pending = 1'b1;
           end
@@ -335,7 +363,7 @@ module jm_cmd
       endcase
     end
 
-    // a signal write completes while dispatch is held
+    // a signal write completes while issue is held
     if (sig_busy_q && wr_rsp_valid) begin
       rq_push = 1'b1;
       rq_push_entry.slot = sig_slot_q;
@@ -349,32 +377,175 @@ module jm_cmd
     end
   end
 
-  // record requests
-  // only one record write is outstanding at a time, so a failed record never has a later
-  // record behind it and a ring resumed at the head writes no second record for a command
-  logic rec_busy_q;
-  logic [SLOT_W-1:0] rec_slot_q;
+  // scoreboard registration
+  jm_cmd_ranges u_ranges (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (eng_abort_q),
+      .in_valid         (ranges_valid),
+      .in_ready         (ranges_ready),
+      .in_id            (rq_wr_q),
+      .in_ranges        (dec.ranges),
+      .cmd_sb_reg_valid (cmd_sb_reg_valid),
+      .sb_cmd_reg_ready (sb_cmd_reg_ready),
+      .cmd_sb_reg_id    (cmd_sb_reg_id),
+      .cmd_sb_reg_region(cmd_sb_reg_region),
+      .cmd_sb_reg_used  (cmd_sb_reg_used),
+      .cmd_sb_reg_write (cmd_sb_reg_write),
+      .cmd_sb_reg_base  (cmd_sb_reg_base),
+      .cmd_sb_reg_end   (cmd_sb_reg_end),
+      .cmd_sb_reg_last  (cmd_sb_reg_last)
+  );
+
+  // stop point, the oldest failing command
+  logic stop_event;
+  logic [RQ_PTR_W-1:0] stop_event_id;
+  logic [RQ_PTR_W-1:0] stop_id_q;
+  logic sig_failed;
+
+  assign sig_failed = sig_busy_q && wr_rsp_valid && !wr_rsp_ok;
+
+  always_comb begin
+    stop_event = fail_dispatch || sig_failed;
+    stop_event_id = rq_wr_q;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (done_valid[e] && done[e].error && (!stop_event || age(
+              done[e].job.id, rq_rd_q
+          ) < age(
+              stop_event_id, rq_rd_q
+          ))) begin
+        stop_event = 1'b1;
+        stop_event_id = done[e].job.id;
+      end
+    end
+  end
+
+  // engine queues, each head enters its engine once granted and older than the stop point
+  logic dispatch_run;
+  logic [ENGINES-1:0][CMD_ID_W-1:0] queue_head_id;
+  logic [ENGINES-1:0] queue_allowed;
+
+  assign dispatch_run = (state_q == ST_RUN) && !abort_req_q && !eng_abort_q;
+
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) begin
+      queue_allowed[e] = dispatch_run &&
+          (!stop_q || age(queue_head_id[e], rq_rd_q) < age(stop_id_q, rq_rd_q));
+    end
+  end
+
+  jm_cmd_queue #(
+      .desc_t(jm_dma_desc_t),
+      .DEPTH (DMA_QUEUE_DEPTH)
+  ) u_dma_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (eng_abort_q),
+      .push_valid  (queue_push[ENGINE_DMA]),
+      .push_ready  (queue_push_ready[ENGINE_DMA]),
+      .push_desc   (dma_push_desc),
+      .head_id     (queue_head_id[ENGINE_DMA]),
+      .head_allowed(queue_allowed[ENGINE_DMA]),
+      .granted     (sb_cmd_granted),
+      .eng_valid   (cmd_dma_desc_valid),
+      .eng_ready   (cmd_dma_desc_ready),
+      .eng_desc    (cmd_dma_desc)
+  );
+
+  jm_cmd_queue #(
+      .desc_t(jm_mm_desc_t),
+      .DEPTH (MM_QUEUE_DEPTH)
+  ) u_mm_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (eng_abort_q),
+      .push_valid  (queue_push[ENGINE_MM]),
+      .push_ready  (queue_push_ready[ENGINE_MM]),
+      .push_desc   (mm_push_desc),
+      .head_id     (queue_head_id[ENGINE_MM]),
+      .head_allowed(queue_allowed[ENGINE_MM]),
+      .granted     (sb_cmd_granted),
+      .eng_valid   (cmd_seq_mm_valid),
+      .eng_ready   (cmd_seq_mm_ready),
+      .eng_desc    (cmd_seq_mm)
+  );
+
+  jm_cmd_queue #(
+      .desc_t(jm_pp_desc_t),
+      .DEPTH (PP_QUEUE_DEPTH)
+  ) u_pp_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (eng_abort_q),
+      .push_valid  (queue_push[ENGINE_PP]),
+      .push_ready  (queue_push_ready[ENGINE_PP]),
+      .push_desc   (pp_push_desc),
+      .head_id     (queue_head_id[ENGINE_PP]),
+      .head_allowed(queue_allowed[ENGINE_PP]),
+      .granted     (sb_cmd_granted),
+      .eng_valid   (cmd_vpu_pp_valid),
+      .eng_ready   (cmd_vpu_pp_ready),
+      .eng_desc    (cmd_vpu_pp)
+  );
+
+  // releases at completion and the flush, all from flops because the scoreboard's
+  // registration ready depends on them in the same cycle
+  logic [ENGINES-1:0] release_valid_q;
+  logic [ENGINES-1:0][CMD_ID_W-1:0] release_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= '0;
+      release_id_q <= '0;
+    end else begin
+      release_valid_q <= done_valid;
+      for (int e = 0; e < ENGINES; e++) begin
+        if (done_valid[e]) begin
+          release_id_q[e] <= done[e].job.id;
+        end
+      end
+    end
+  end
+
+  assign cmd_sb_release_valid = release_valid_q;
+  assign cmd_sb_release_id = release_id_q;
+  assign cmd_sb_flush_valid = eng_abort_q;
+  assign cmd_sb_flush_ids = '1;
+  assign cmd_sb_oldest_valid = (rq_count_q != '0);
+  assign cmd_sb_oldest_id = rq_rd_q;
+
+  // record requests, up to RECORD_DEPTH in flight in ring order
+  logic [REC_COUNT_W-1:0] rec_count_q;
+  logic rec_hold_q;
+  logic [RQ_PTR_W-1:0] rec_ptr;
   logic rec_issue;
   logic rec_done;
+  logic rec_accept;
   logic rec_failed_entry;
   jm_status_e sweep_status;
 
+  assign rec_ptr = rq_rd_q + RQ_PTR_W'(rec_count_q);
+  assign rec_entry = rq_q[rec_ptr];
   assign sweep_status = aborting_q ? STAT_ABORTED : STAT_CANCELLED;
-  assign rec_done = rec_busy_q && wr_rsp_valid;
-  assign rq_pop = rec_done && wr_rsp_ok && (state_q != ST_SWEEP);
+  assign rec_done = (rec_count_q != '0) && wr_rsp_valid;
+
+  // responses after a failed record write are dropped, so the head stops at the failed slot
+  assign rec_accept = rec_done && wr_rsp_ok && !rec_error_q;
+  assign rq_pop = rec_accept && (state_q != ST_SWEEP);
   assign rec_failed_entry = (rq_head.status == STAT_FAILED);
 
   always_comb begin
     rec_issue = 1'b0;
     wr_req = '0;
-    if (!rec_busy_q && !rec_error_q && wr_req_ready) begin
-      if (state_q == ST_RUN && rq_count_q != '0 && !rq_head.pending) begin
+    if (!rec_error_q && wr_req_ready) begin
+      if (state_q == ST_RUN && !rec_hold_q && RQ_COUNT_W'(rec_count_q) < rq_count_q &&
+          !rec_entry.pending) begin
         rec_issue = 1'b1;
-        wr_req.record.slot = rq_head.slot;
-        wr_req.record.tag = rq_head.tag;
-        wr_req.record.status = rq_head.status;
-        wr_req.record.cause = rq_head.cause;
-      end else if (state_q == ST_SWEEP && head_q != sweep_end_q) begin
+        wr_req.record.slot = rec_entry.slot;
+        wr_req.record.tag = rec_entry.tag;
+        wr_req.record.status = rec_entry.status;
+        wr_req.record.cause = rec_entry.cause;
+      end else if (state_q == ST_SWEEP && rec_count_q == '0 && head_q != sweep_end_q) begin
         rec_issue = 1'b1;
         wr_req.record.slot = head_q;
         wr_req.record.tag = '0;
@@ -418,71 +589,17 @@ module jm_cmd
     if (rq_push) begin
       rq_q[rq_wr_q] <= rq_push_entry;
     end
-    if (take_done) begin
-      rq_q[engine_index_q].pending <= 1'b0;
-      rq_q[engine_index_q].status <= done.error ? STAT_FAILED : STAT_DONE;
-      rq_q[engine_index_q].cause <= done.error ? done.cause : CAUSE_NONE;
-      rq_q[engine_index_q].addr <= (done.error && is_axi_cause(done.cause)) ? done.addr : '0;
-    end
-  end
-
-  // engine descriptors
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      engine_busy_q  <= 1'b0;
-      engine_index_q <= '0;
-      dma_valid_q    <= 1'b0;
-      mm_valid_q     <= 1'b0;
-      pp_valid_q     <= 1'b0;
-    end else begin
-      if (cmd_dma_desc_ready) begin
-        dma_valid_q <= 1'b0;
-      end
-      if (cmd_seq_mm_ready) begin
-        mm_valid_q <= 1'b0;
-      end
-      if (cmd_vpu_pp_ready) begin
-        pp_valid_q <= 1'b0;
-      end
-      if (take_done) begin
-        engine_busy_q <= 1'b0;
-      end
-      if (start_dma || start_mm || start_pp) begin
-        engine_busy_q  <= 1'b1;
-        engine_index_q <= rq_wr_q;
-        dma_valid_q    <= start_dma;
-        mm_valid_q     <= start_mm;
-        pp_valid_q     <= start_pp;
-      end
-      if (state_q != ST_RUN || abort_req_q) begin
-        dma_valid_q <= 1'b0;
-        mm_valid_q  <= 1'b0;
-        pp_valid_q  <= 1'b0;
-      end
-      if (state_q == ST_FINISH) begin
-        engine_busy_q <= 1'b0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (done_valid[e]) begin
+        rq_q[done[e].job.id].pending <= 1'b0;
+        rq_q[done[e].job.id].status <= done[e].error ? STAT_FAILED : STAT_DONE;
+        rq_q[done[e].job.id].cause <= done[e].error ? done[e].cause : CAUSE_NONE;
+        rq_q[done[e].job.id].addr <= (done[e].error && is_axi_cause(
+            done[e].cause
+        )) ? done[e].addr : '0;
       end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (start_dma) begin
-      dma_desc_q <= dec.dma;
-    end
-    if (start_mm) begin
-      mm_desc_q <= dec.mm;
-    end
-    if (start_pp) begin
-      pp_desc_q <= dec.pp;
-    end
-  end
-
-  assign cmd_dma_desc_valid = dma_valid_q;
-  assign cmd_dma_desc = dma_desc_q;
-  assign cmd_seq_mm_valid = mm_valid_q;
-  assign cmd_seq_mm = mm_desc_q;
-  assign cmd_vpu_pp_valid = pp_valid_q;
-  assign cmd_vpu_pp = pp_desc_q;
 
   // semaphores, a register write and a signal add in one cycle both count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -501,19 +618,20 @@ module jm_cmd
   end
 
   // drain, sweep and halt
-  logic stop_event;
   logic drained;
-  logic eng_abort_q;
   logic enter_drain;
+  logic rec_failed;
 
-  assign stop_event = fail_dispatch || (take_done && done.error) ||
-      (sig_busy_q && wr_rsp_valid && !wr_rsp_ok);
+  assign rec_failed = rec_done && !wr_rsp_ok && !rec_error_q;
+
+  // an error drains only once its FAILED record is written, so every older command has
+  // retired with its engines still running
   always_comb begin
     state_d = state_q;
     case (state_q)
       ST_RUN: begin
-        if ((rec_done && !wr_rsp_ok) || (abort_req_q && !aborting_q) ||
-            (rec_done && rec_failed_entry && !aborting_q && !abort_req_q)) begin
+        if (rec_failed || (abort_req_q && !aborting_q) ||
+            (rec_accept && rec_failed_entry && !aborting_q && !abort_req_q)) begin
           state_d = ST_DRAIN;
         end
       end
@@ -523,7 +641,7 @@ module jm_cmd
         end
       end
       ST_SWEEP: begin
-        if ((head_q == sweep_end_q && !rec_busy_q) || (rec_done && !wr_rsp_ok)) begin
+        if ((head_q == sweep_end_q && rec_count_q == '0) || rec_failed) begin
           state_d = ST_FINISH;
         end
       end
@@ -546,7 +664,7 @@ module jm_cmd
   end
 
   assign drained = !eng_abort_q && dma_cmd_idle && seq_cmd_idle && !fetch_outstanding && !wr_busy &&
-      !rec_busy_q && !sig_busy_q;
+      (rec_count_q == '0) && !sig_busy_q && sb_cmd_idle;
   assign cmd_eng_abort = eng_abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -556,6 +674,7 @@ module jm_cmd
       aborting_q   <= 1'b0;
       abort_req_q  <= 1'b0;
       stop_q       <= 1'b0;
+      stop_id_q    <= '0;
       rec_error_q  <= 1'b0;
       enable_q     <= 1'b0;
       head_q       <= '0;
@@ -572,8 +691,8 @@ module jm_cmd
       sig_busy_q   <= 1'b0;
       sig_slot_q   <= '0;
       sig_tag_q    <= '0;
-      rec_busy_q   <= 1'b0;
-      rec_slot_q   <= '0;
+      rec_count_q  <= '0;
+      rec_hold_q   <= 1'b0;
     end else begin
       enable_q  <= ctrl.enable;
       int_set_q <= '0;
@@ -595,35 +714,40 @@ module jm_cmd
         sig_busy_q <= 1'b0;
       end
 
-      // first failure stops dispatch and fixes the cancel range
-      if (stop_event && !stop_q && !aborting_q) begin
-        stop_q      <= 1'b1;
-        sweep_end_q <= ctrl.tail;
+      // the first failure fixes the cancel range, an older one moves the stop point
+      if (stop_event && !aborting_q) begin
+        stop_q <= 1'b1;
+        if (!stop_q) begin
+          sweep_end_q <= ctrl.tail;
+        end
+        if (!stop_q || age(stop_event_id, rq_rd_q) < age(stop_id_q, rq_rd_q)) begin
+          stop_id_q <= stop_event_id;
+        end
       end
 
       // record writes
-      if (rec_issue) begin
-        rec_busy_q <= 1'b1;
-        rec_slot_q <= wr_req.record.slot;
+      if (rec_issue != rec_done) begin
+        rec_count_q <= rec_issue ? rec_count_q + 1'b1 : rec_count_q - 1'b1;
       end
-      if (rec_done) begin
-        rec_busy_q <= 1'b0;
-        if (wr_rsp_ok) begin
-          head_q    <= (rec_slot_q + 1'b1) & ring_mask;
-          retired_q <= retired_q + 1'b1;
-          if (state_q == ST_RUN && rec_failed_entry && !aborting_q && !abort_req_q) begin
-            perr_valid_q <= 1'b1;
-            perr_cause_q <= rq_head.cause;
-            perr_index_q <= rq_head.slot;
-            perr_addr_q  <= rq_head.addr;
-          end
-        end else begin
-          rec_error_q  <= 1'b1;
+      if (rec_issue && state_q == ST_RUN && rec_entry.status == STAT_FAILED) begin
+        rec_hold_q <= 1'b1;
+      end
+      if (rec_accept) begin
+        head_q    <= (head_q + 1'b1) & ring_mask;
+        retired_q <= retired_q + 1'b1;
+        if (state_q == ST_RUN && rec_failed_entry && !aborting_q && !abort_req_q) begin
           perr_valid_q <= 1'b1;
-          perr_cause_q <= wr_rsp_resp[0] ? CAUSE_RECORD_DECERR : CAUSE_RECORD_SLVERR;
-          perr_index_q <= rec_slot_q;
-          perr_addr_q  <= wr_rsp_addr;
+          perr_cause_q <= rq_head.cause;
+          perr_index_q <= rq_head.slot;
+          perr_addr_q  <= rq_head.addr;
         end
+      end
+      if (rec_failed) begin
+        rec_error_q  <= 1'b1;
+        perr_valid_q <= 1'b1;
+        perr_cause_q <= wr_rsp_resp[0] ? CAUSE_RECORD_DECERR : CAUSE_RECORD_SLVERR;
+        perr_index_q <= head_q;
+        perr_addr_q  <= wr_rsp_addr;
       end
 
       // abort request, taken outside the finish cycle
@@ -643,6 +767,7 @@ module jm_cmd
         stop_q       <= 1'b0;
         aborting_q   <= 1'b0;
         perr_valid_q <= 1'b0;
+        rec_hold_q   <= 1'b0;
         if (aborting_q) begin
           int_set_q[INT_ABORT_BIT] <= 1'b1;
         end

@@ -130,7 +130,6 @@ module jm_cmd_decode
   logic b_aligned;
   logic c_aligned;
   logic mm_vec_aligned;
-  logic mm_operands_supported;
   logic mm_supported;
   logic dma_legal_fields;
   logic sem_legal_fields;
@@ -185,10 +184,47 @@ module jm_cmd_decode
   assign mm_legal_fields = mm_reserved_ok && mm_codes_ok && mm_pairing_ok && mm_raw_out_ok &&
       mm_scales_ok && a_aligned && b_aligned && c_aligned && mm_vec_aligned;
 
-  // modes the sequencer executes, every other legal matmul fails with FIELD
-  assign mm_operands_supported = !mm.a_mem && !mm.b_mem && !mm.c_mem && !mm.a_trans &&
-      !mm.b_trans && (mm.batch_minus1 == '0);
-  assign mm_supported = mm_operands_supported;
+  // smallest staging region, two buffers of each operand in memory at the smallest tile and
+  // one pass per K group
+  localparam int unsigned STAGE_TILE_LOG2 = (BUILD == JM_BUILD_SMALL) ? 5 : 6;
+  localparam int unsigned STAGE_ROWS_LOG2 = $clog2(cfg::ROWS);
+
+  function automatic logic [4:0] floor_line(logic [4:0] value);
+    return (value > 5'(LINE_OFS_W)) ? value : 5'(LINE_OFS_W);
+  endfunction
+
+  logic stage_fp4;
+  logic stage_split;
+  logic [4:0] stage_k_log2;
+  logic [4:0] stage_n_log2;
+  logic [4:0] stage_c_log2;
+  logic [4:0] stage_a_log2;
+  logic [4:0] stage_b_log2;
+  logic [4:0] stage_c_size_log2;
+  logic [21:0] stage_need;
+  logic mm_staging_size_ok;
+
+  assign stage_fp4 = (mm.a_fmt == FMT_E2M1);
+  assign stage_split = (BUILD == JM_BUILD_SMALL) && !a_int && !stage_fp4;
+  assign stage_k_log2 = 5'(STAGE_ROWS_LOG2) + 5'(stage_fp4 || stage_split);
+  assign stage_n_log2 = 5'(STAGE_ROWS_LOG2) - 5'(stage_split);
+  assign stage_c_log2 = (mm.out.out_fmt == OUT_INT32 || mm.out.out_fmt == OUT_FP32) ? 5'd2 :
+      (mm.out.out_fmt == OUT_BF16) ? 5'd1 : 5'd0;
+  assign stage_a_log2 = mm.a_trans ?
+      stage_k_log2 + floor_line(5'(STAGE_TILE_LOG2) - 5'(stage_fp4)) :
+      5'(STAGE_TILE_LOG2) + floor_line(stage_k_log2 - 5'(stage_fp4));
+  assign stage_b_log2 = mm.b_trans ?
+      stage_n_log2 + floor_line(stage_k_log2 - 5'(stage_fp4)) :
+      stage_k_log2 + floor_line(stage_n_log2 - 5'(stage_fp4));
+  assign stage_c_size_log2 = 5'(STAGE_TILE_LOG2) + floor_line(stage_n_log2 + stage_c_log2);
+  assign stage_need = ((mm.a_mem ? 22'd1 << stage_a_log2 : 22'd0) +
+      (mm.b_mem ? 22'd1 << stage_b_log2 : 22'd0) +
+      (mm.c_mem ? 22'd1 << stage_c_size_log2 : 22'd0)) << 1;
+  assign mm_staging_size_ok = !(mm.a_mem || mm.b_mem || mm.c_mem) ||
+      ({2'b00, mm.staging_kib, 10'd0} >= stage_need);
+
+  // a staging region too small for the operands in memory fails with FIELD
+  assign mm_supported = mm_staging_size_ok;
 
   // post-process fields, raw INT32 output is a plain copy of integer values
   logic [16:0] pp_cols;
@@ -481,6 +517,7 @@ module jm_cmd_decode
   logic range_bad;
   logic memory_bad;
   jm_cmd_dec_t decoded;
+  jm_range_t [RANGES-1:0] decoded_ranges;
   /* verilator lint_off UNUSEDSIGNAL */
   jm_cmd_dma_t s4_dma;
   jm_cmd_mm_t s4_mm;
@@ -494,6 +531,35 @@ module jm_cmd_decode
   assign s4_pp   = jm_cmd_pp_t'(s4_carry_q.raw.data);
   assign s4_sem  = jm_cmd_sem_t'(s4_carry_q.raw.data);
   assign s4_misc = jm_cmd_misc_t'(s4_carry_q.raw.data);
+
+  // staging region against the scratchpad end and every scratchpad unit, batches included
+  logic staged;
+  logic [EXT_END_W-1:0] stage_low;
+  logic [EXT_END_W-1:0] stage_high;
+  logic [EXTENT_UNITS-1:0][EXT_END_W-1:0] unit_base;
+  logic staging_overlap;
+  logic staging_past_end;
+
+  assign staged = (s4_carry_q.kind == KIND_MM) && (s4_mm.a_mem || s4_mm.b_mem || s4_mm.c_mem);
+  assign stage_low = EXT_END_W'({s4_mm.staging_base64, 6'd0});
+  assign stage_high = stage_low + EXT_END_W'({s4_mm.staging_kib, 10'd0});
+  assign unit_base[0] = EXT_END_W'(s4_mm.a_addr);
+  assign unit_base[1] = EXT_END_W'(s4_mm.b_addr);
+  assign unit_base[2] = EXT_END_W'(s4_mm.c_addr);
+  assign unit_base[3] = EXT_END_W'(s4_mm.a_scale_addr);
+  assign unit_base[4] = EXT_END_W'(s4_mm.b_scale_addr);
+  assign unit_base[5] = EXT_END_W'(s4_mm.vec_addr);
+  assign staging_past_end = staged && (stage_high > SPAD_LIMIT);
+
+  always_comb begin
+    staging_overlap = 1'b0;
+    for (int u = 0; u < 6; u++) begin
+      if (staged && s4_q[u].used && !s4_q[u].in_memory && (unit_base[u] < stage_high) &&
+          (s4_q[u].extent_end > stage_low)) begin
+        staging_overlap = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     range_bad  = 1'b0;
@@ -520,9 +586,9 @@ module jm_cmd_decode
       decoded.err_addr = s4_carry_q.raw.addr;
     end else if (s4_carry_q.opcode_bad) begin
       decoded.cause = CAUSE_OPCODE;
-    end else if (s4_carry_q.field_bad || memory_bad) begin
+    end else if (s4_carry_q.field_bad || memory_bad || staging_overlap) begin
       decoded.cause = CAUSE_FIELD;
-    end else if (range_bad) begin
+    end else if (range_bad || staging_past_end) begin
       decoded.cause = CAUSE_RANGE;
     end
     if (decoded.cause != CAUSE_NONE) begin
@@ -600,9 +666,56 @@ module jm_cmd_decode
     decoded.vector = s4_misc.vector;
   end
 
+  // scoreboard ranges, the bounding range of every scratchpad unit
+  logic [SPAD_ADDR_W-1:0] staging_base;
+
+  assign staging_base = {s4_mm.staging_base64, 6'd0};
+
+  always_comb begin
+    for (int u = 0; u < EXTENT_UNITS; u++) begin
+      decoded_ranges[u].used = s4_q[u].used && !s4_q[u].in_memory;
+      decoded_ranges[u].write = 1'b0;
+      decoded_ranges[u].base = '0;
+      decoded_ranges[u].range_end = s4_q[u].extent_end[SPAD_ADDR_W:0];
+    end
+    decoded_ranges[RANGE_STAGING] = '0;
+    case (s4_carry_q.kind)
+      KIND_DMA: begin
+        decoded_ranges[1].write = (s4_dma.opcode == 8'(OP_LOAD));
+        decoded_ranges[1].base  = s4_dma.spad_addr[SPAD_ADDR_W-1:0];
+      end
+      KIND_MM: begin
+        decoded_ranges[0].base = s4_mm.a_addr[SPAD_ADDR_W-1:0];
+        decoded_ranges[1].base = s4_mm.b_addr[SPAD_ADDR_W-1:0];
+        decoded_ranges[2].write = 1'b1;
+        decoded_ranges[2].base = s4_mm.c_addr[SPAD_ADDR_W-1:0];
+        decoded_ranges[3].base = s4_mm.a_scale_addr[SPAD_ADDR_W-1:0];
+        decoded_ranges[4].base = s4_mm.b_scale_addr[SPAD_ADDR_W-1:0];
+        decoded_ranges[5].base = s4_mm.vec_addr[SPAD_ADDR_W-1:0];
+        decoded_ranges[RANGE_STAGING] = '{
+            used: s4_mm.a_mem || s4_mm.b_mem || s4_mm.c_mem,
+            write: 1'b1,
+            base: staging_base,
+            range_end: {1'b0, staging_base} + {1'b0, s4_mm.staging_kib, 10'd0}
+        };
+      end
+      KIND_PP: begin
+        decoded_ranges[0].base = s4_pp.src_addr[SPAD_ADDR_W-1:0];
+        decoded_ranges[1].write = 1'b1;
+        decoded_ranges[1].base = s4_pp.dst_addr[SPAD_ADDR_W-1:0];
+        decoded_ranges[2].base = s4_pp.row_value_addr[SPAD_ADDR_W-1:0];
+        decoded_ranges[3].write = 1'b1;
+        decoded_ranges[3].base = s4_pp.red_addr[SPAD_ADDR_W-1:0];
+        decoded_ranges[5].base = s4_pp.vec_addr[SPAD_ADDR_W-1:0];
+      end
+      default: decoded_ranges = '0;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (move[3]) begin
       out_cmd <= decoded;
+      out_cmd.ranges <= decoded_ranges;
     end
   end
 

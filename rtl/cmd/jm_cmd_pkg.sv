@@ -2,7 +2,11 @@ package jm_cmd_pkg;
   import jm_pkg::*;
 
   localparam int unsigned PREFETCH_DEPTH = 4;
-  localparam int unsigned RETIRE_DEPTH = 8;
+  localparam int unsigned RETIRE_DEPTH = 1 << CMD_ID_W;
+  localparam int unsigned RECORD_DEPTH = 4;
+  localparam int unsigned DMA_QUEUE_DEPTH = 4;
+  localparam int unsigned MM_QUEUE_DEPTH = 2;
+  localparam int unsigned PP_QUEUE_DEPTH = 2;
   localparam int unsigned EXTENT_UNITS = 6;
   localparam int unsigned EXT_BASE_W = AXI_ADDR_W;
   localparam int unsigned EXT_LEN_W = SPAD_ADDR_W + 1;
@@ -10,6 +14,16 @@ package jm_cmd_pkg;
   localparam int unsigned EXT_Y_W = 32;
   localparam int unsigned EXT_PRODUCT_W = EXT_X_W + EXT_Y_W;
   localparam int unsigned EXT_END_W = EXT_PRODUCT_W + 2;
+
+  // scoreboard ranges, one region number per range of a command
+  localparam int unsigned RANGES = EXTENT_UNITS + 1;
+  localparam int unsigned RANGE_STAGING = EXTENT_UNITS;
+  localparam int unsigned REGION_W = $clog2(RANGES);
+  localparam int unsigned SB_RELEASES = 3;
+
+  // six ranges is the most a matmul or a post-process registers, and four such commands fit
+  localparam int unsigned SB_ENTRIES = 26;
+  localparam int unsigned SB_RESERVED = 2;
 
   // how the dispatcher handles a decoded command
   typedef enum logic [2:0] {
@@ -31,10 +45,19 @@ package jm_cmd_pkg;
     logic [AXI_ADDR_W-1:0] addr;
   } jm_cmd_raw_t;
 
+  // scratchpad byte range [base, range_end)
+  typedef struct packed {
+    logic used;
+    logic write;
+    logic [SPAD_ADDR_W-1:0] base;
+    logic [SPAD_ADDR_W:0] range_end;
+  } jm_range_t;
+
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic [TAG_W-1:0] tag;
     jm_cmd_kind_e kind;
+    jm_range_t [RANGES-1:0] ranges;
     jm_cause_e cause;
     logic [AXI_ADDR_W-1:0] err_addr;
     jm_dma_desc_t dma;

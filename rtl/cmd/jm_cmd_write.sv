@@ -37,7 +37,9 @@ module jm_cmd_write
   localparam logic [2:0] RECORD_SIZE = 3'($clog2(RECORD_BYTES));
   localparam logic [2:0] WORD_SIZE = 3'd2;
 
-  logic busy_q;
+  localparam int unsigned COUNT_W = $clog2(RECORD_DEPTH + 1);
+
+  logic [COUNT_W-1:0] outstanding_q;
   logic aw_valid_q;
   logic w_valid_q;
   jm_axi_addr_t aw_q;
@@ -45,17 +47,27 @@ module jm_cmd_write
   logic [AXI_ADDR_W-1:0] addr;
   logic [BYTE_LANE_W-1:0] lane;
   logic fire;
+  logic response;
 
-  assign req_ready = !busy_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic addr_in_ready;
+  logic addr_valid;
+  logic [$clog2(RECORD_DEPTH+1)-1:0] addr_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // a new write waits for both channels of the previous one and for a response slot
+  assign req_ready = (!aw_valid_q || cmd_axi_aw_ready) && (!w_valid_q || cmd_axi_w_ready) &&
+      (outstanding_q != COUNT_W'(RECORD_DEPTH));
   assign fire = req_valid && req_ready;
+  assign response = axi_cmd_b_valid && (outstanding_q != '0);
   assign addr = req.signal ? req.mem_addr : cq_base + (AXI_ADDR_W'(req.record.slot) << 3);
   assign lane = addr[BYTE_LANE_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q     <= 1'b0;
-      aw_valid_q <= 1'b0;
-      w_valid_q  <= 1'b0;
+      outstanding_q <= '0;
+      aw_valid_q    <= 1'b0;
+      w_valid_q     <= 1'b0;
     end else begin
       if (cmd_axi_aw_ready) begin
         aw_valid_q <= 1'b0;
@@ -63,16 +75,32 @@ module jm_cmd_write
       if (cmd_axi_w_ready) begin
         w_valid_q <= 1'b0;
       end
-      if (axi_cmd_b_valid) begin
-        busy_q <= 1'b0;
+      if (fire != response) begin
+        outstanding_q <= fire ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
       end
       if (fire) begin
-        busy_q     <= 1'b1;
         aw_valid_q <= 1'b1;
         w_valid_q  <= 1'b1;
       end
     end
   end
+
+  // addresses of the writes in flight, for the error address
+  jm_fifo #(
+      .T    (logic [AXI_ADDR_W-1:0]),
+      .DEPTH(RECORD_DEPTH)
+  ) u_addr_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (fire),
+      .in_ready (addr_in_ready),
+      .in_data  (addr),
+      .out_valid(addr_valid),
+      .out_ready(response),
+      .out_data (rsp_addr),
+      .count    (addr_count)
+  );
 
   // single beat placed on its byte lanes
   always_ff @(posedge clk) begin
@@ -96,9 +124,8 @@ module jm_cmd_write
   assign cmd_axi_w_valid = w_valid_q;
   assign cmd_axi_w = w_q;
   assign axi_cmd_b_ready = 1'b1;
-  assign rsp_valid = axi_cmd_b_valid && busy_q;
+  assign rsp_valid = response;
   assign rsp_resp = axi_cmd_b.resp;
-  assign rsp_addr = aw_q.addr;
-  assign busy = busy_q;
+  assign busy = (outstanding_q != '0) || aw_valid_q || w_valid_q;
 
 endmodule

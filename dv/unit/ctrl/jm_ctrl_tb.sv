@@ -126,6 +126,23 @@ module jm_ctrl_tb
   jm_pp_desc_t cmd_vpu_pp;
   logic vpu_cmd_done_valid;
   jm_done_t vpu_cmd_done;
+  logic cmd_sb_reg_valid;
+  logic sb_cmd_reg_ready;
+  logic [CMD_ID_W-1:0] cmd_sb_reg_id;
+  logic [jm_cmd_pkg::REGION_W-1:0] cmd_sb_reg_region;
+  logic cmd_sb_reg_used;
+  logic cmd_sb_reg_write;
+  logic [SPAD_ADDR_W-1:0] cmd_sb_reg_base;
+  logic [SPAD_ADDR_W:0] cmd_sb_reg_end;
+  logic cmd_sb_reg_last;
+  logic cmd_sb_oldest_valid;
+  logic [CMD_ID_W-1:0] cmd_sb_oldest_id;
+  logic [jm_cmd_pkg::SB_RELEASES-1:0] cmd_sb_release_valid;
+  logic [jm_cmd_pkg::SB_RELEASES-1:0][CMD_ID_W-1:0] cmd_sb_release_id;
+  logic cmd_sb_flush_valid;
+  logic [jm_cmd_pkg::RETIRE_DEPTH-1:0] cmd_sb_flush_ids;
+  logic [jm_cmd_pkg::RETIRE_DEPTH-1:0] sb_cmd_granted;
+  logic sb_cmd_idle;
 
   assign feed_regs_row_launch = 1'b0;
 
@@ -197,8 +214,56 @@ module jm_ctrl_tb
       .vpu_cmd_done_valid(vpu_cmd_done_valid),
       .vpu_cmd_done      (vpu_cmd_done),
       .cmd_eng_abort     (cmd_eng_abort),
-      .dma_cmd_idle      (dma_cmd_idle),
-      .seq_cmd_idle      (seq_cmd_idle)
+      .dma_cmd_idle        (dma_cmd_idle),
+      .seq_cmd_idle        (seq_cmd_idle),
+      .cmd_sb_reg_valid    (cmd_sb_reg_valid),
+      .sb_cmd_reg_ready    (sb_cmd_reg_ready),
+      .cmd_sb_reg_id       (cmd_sb_reg_id),
+      .cmd_sb_reg_region   (cmd_sb_reg_region),
+      .cmd_sb_reg_used     (cmd_sb_reg_used),
+      .cmd_sb_reg_write    (cmd_sb_reg_write),
+      .cmd_sb_reg_base     (cmd_sb_reg_base),
+      .cmd_sb_reg_end      (cmd_sb_reg_end),
+      .cmd_sb_reg_last     (cmd_sb_reg_last),
+      .cmd_sb_oldest_valid (cmd_sb_oldest_valid),
+      .cmd_sb_oldest_id    (cmd_sb_oldest_id),
+      .cmd_sb_release_valid(cmd_sb_release_valid),
+      .cmd_sb_release_id   (cmd_sb_release_id),
+      .cmd_sb_flush_valid  (cmd_sb_flush_valid),
+      .cmd_sb_flush_ids    (cmd_sb_flush_ids),
+      .sb_cmd_granted      (sb_cmd_granted),
+      .sb_cmd_idle         (sb_cmd_idle)
+  );
+
+  jm_sb #(
+      .ENTRIES (jm_cmd_pkg::SB_ENTRIES),
+      .RESERVED(jm_cmd_pkg::SB_RESERVED),
+      .ID_W    (CMD_ID_W),
+      .REGION_W(jm_cmd_pkg::REGION_W),
+      .ADDR_W  (SPAD_ADDR_W),
+      .RELEASES(jm_cmd_pkg::SB_RELEASES)
+  ) u_sb (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cmd_sb_reg_valid      (cmd_sb_reg_valid),
+      .sb_cmd_reg_ready      (sb_cmd_reg_ready),
+      .cmd_sb_reg_id         (cmd_sb_reg_id),
+      .cmd_sb_reg_region     (cmd_sb_reg_region),
+      .cmd_sb_reg_used       (cmd_sb_reg_used),
+      .cmd_sb_reg_write      (cmd_sb_reg_write),
+      .cmd_sb_reg_base       (cmd_sb_reg_base),
+      .cmd_sb_reg_end        (cmd_sb_reg_end),
+      .cmd_sb_reg_last       (cmd_sb_reg_last),
+      .cmd_sb_oldest_valid   (cmd_sb_oldest_valid),
+      .cmd_sb_oldest_id      (cmd_sb_oldest_id),
+      .unit_sb_release_valid (cmd_sb_release_valid),
+      .unit_sb_release_id    (cmd_sb_release_id),
+      .unit_sb_release_all   ('1),
+      .unit_sb_release_region('0),
+      .cmd_sb_flush_valid    (cmd_sb_flush_valid),
+      .cmd_sb_flush_ids      (cmd_sb_flush_ids),
+      .sb_cmd_granted        (sb_cmd_granted),
+      .sb_cmd_idle           (sb_cmd_idle)
   );
 
   jm_axi_mst #(
@@ -370,9 +435,9 @@ module jm_ctrl_tb
     cycles++;
     if (cycles > WATCHDOG_CYCLES) begin
       $display("FAIL watchdog after %0d cycles", cycles);
-      $display("  head %0d tail %0d fetch %0d state %0d stop %0d queue %0d engine %0d dec %0d",
+      $display("  head %0d tail %0d fetch %0d state %0d stop %0d queue %0d granted %b dec %0d",
                u_cmd.head_q, regs_cmd_ctrl.tail, u_cmd.fetch_slot, u_cmd.state_q, u_cmd.stop_q,
-               u_cmd.rq_count_q, u_cmd.engine_busy_q, u_cmd.dec_valid);
+               u_cmd.rq_count_q, sb_cmd_granted, u_cmd.dec_valid);
       $display("  axil aw %0d/%0d w %0d/%0d b %0d/%0d ar %0d/%0d r %0d/%0d", s_axil_awvalid,
                s_axil_awready, s_axil_wvalid, s_axil_wready, s_axil_bvalid, s_axil_bready,
                s_axil_arvalid, s_axil_arready, s_axil_rvalid, s_axil_rready);
@@ -399,6 +464,7 @@ module jm_ctrl_tb
     end
   end
 
+  `include "jm_ctrl_tb_order.svh"
   `include "jm_ctrl_tb_tasks.svh"
   `include "jm_ctrl_tb_tests.svh"
 

@@ -109,6 +109,7 @@ function automatic void push_cmd(logic [CMD_BITS-1:0] data, jm_status_e status,
                                  jm_cause_e cause = CAUSE_NONE);
   expect_t entry;
   poke_bytes(RING_BASE + 64 * sw_tail, data, CMD_BYTES);
+  note_command(sw_tail, data);
   entry.slot = sw_tail;
   entry.tag = (status == STAT_CANCELLED || status == STAT_ABORTED) ? 16'd0 : data[31:16];
   entry.status = status;
@@ -164,6 +165,7 @@ task automatic check_records(input string name);
       fail($sformatf("%s: stray record at slot %0d", name, s));
   end
   rd_check(REG_RETIRED, expected_retired);
+  foreach (expects[i]) commands.delete(expects[i].slot);
   expects.delete();
   poison_records();
 endtask
@@ -208,6 +210,23 @@ function automatic logic [CMD_BITS-1:0] mm_cmd(logic [15:0] tag, int unsigned m,
   return c;
 endfunction
 
+function automatic logic [CMD_BITS-1:0] pp_cmd(logic [15:0] tag, int unsigned src,
+                                               int unsigned dst, int unsigned rows,
+                                               int unsigned cols);
+  jm_cmd_pp_t c = '0;
+  c.opcode = 8'(OP_POSTPROC);
+  c.tag = tag;
+  c.in_fmt = PP_IN_FP32;
+  c.out_fmt = OUT_BF16;
+  c.rows_minus1 = 16'(rows - 1);
+  c.cols_minus1 = 16'(cols - 1);
+  c.src_addr = src;
+  c.dst_addr = dst;
+  c.src_stride = ((4 * cols + LINE_BYTES - 1) / LINE_BYTES) * LINE_BYTES;
+  c.dst_stride = ((2 * cols + LINE_BYTES - 1) / LINE_BYTES) * LINE_BYTES;
+  return c;
+endfunction
+
 function automatic logic [CMD_BITS-1:0] sem_cmd(jm_opcode_e op, logic [15:0] tag, int unsigned idx,
                                                 logic [31:0] value, bit mem_write = 0,
                                                 logic [63:0] mem_addr = 0);
@@ -242,6 +261,7 @@ task automatic setup_ring(input int unsigned log2_size);
   wr(REG_RING_HEAD, 0);
   wr(REG_RING_TAIL, 0);
   sw_tail = 0;
+  forget_commands();
   poison_records();
   wr(REG_CTRL, 1);
 endtask

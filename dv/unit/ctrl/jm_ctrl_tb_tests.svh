@@ -223,8 +223,9 @@ task automatic test_decode();
   mm.c_addr = 48'(SPAD_BYTES - LINE_BYTES);
   bad_command("matmul c extent", mm, CAUSE_RANGE);
   mm = mm_cmd(16'h3001, 64, 64, 64);
-  mm.batch_minus1 = 1;
-  bad_command("matmul batch", mm, CAUSE_FIELD);
+  mm.a_mem = 1'b1;
+  mm.a_addr = 48'h4_0000;
+  bad_command("matmul without staging", mm, CAUSE_FIELD);
   pp = '0;
   pp.opcode = 8'(OP_POSTPROC);
   pp.tag = 16'h3001;
@@ -480,6 +481,182 @@ task automatic test_abort_error();
   check_records("after abort during error");
 endtask
 
+// random loads, stores, matmuls and post-processes over a few scratchpad areas, so that some
+// pairs conflict and others run together
+task automatic test_concurrent(input int unsigned count);
+  longint unsigned overlap_before;
+  longint unsigned wait_before;
+  $display("test concurrent dispatch, %0d commands", count);
+  setup_ring(5);
+  overlap_before = overlap_cycles;
+  wait_before = grant_wait_cycles;
+  u_pp.max_delay = 200;
+  u_seq.max_delay = 200;
+  for (int n = 0; n < count;) begin
+    int unsigned batch;
+    batch = 1 + $urandom_range(24);
+    if (batch > ring_slots() - 1 - expects.size()) batch = ring_slots() - 1 - expects.size();
+    for (int i = 0; i < batch && n < count; i++, n++) begin
+      logic [15:0] tag;
+      int unsigned area;
+      int unsigned spad;
+      tag  = 16'($urandom);
+      area = $urandom_range(3);
+      spad = area * (SPAD_BYTES / 4) + LINE_BYTES * $urandom_range(7);
+      case ($urandom_range(5))
+        0, 1: push_cmd(dma_cmd(OP_LOAD, tag, 64'h4_0000 + 64 * $urandom_range(255), spad,
+                               64 * (1 + $urandom_range(3))), STAT_DONE);
+        2: push_cmd(dma_cmd(OP_STORE, tag, 64'h5_0000 + 64 * $urandom_range(255), spad,
+                            64 * (1 + $urandom_range(3))), STAT_DONE);
+        3, 4: push_cmd(mm_cmd(tag, 1 + $urandom_range(31), 1 + $urandom_range(31),
+                              1 + $urandom_range(31)), STAT_DONE);
+        default: push_cmd(pp_cmd(tag, SPAD_BYTES / 2, spad, 1 + $urandom_range(7),
+                                 1 + $urandom_range(31)), STAT_DONE);
+      endcase
+    end
+    doorbell();
+    if (expects.size() >= ring_slots() - 8 || n == count) begin
+      wait_idle();
+      check_records("concurrent");
+    end
+  end
+  u_pp.max_delay = 60;
+  u_seq.max_delay = 60;
+  $display("  %0d cycles with two engines busy, %0d cycles with a head waiting for its grant",
+           overlap_cycles - overlap_before, grant_wait_cycles - wait_before);
+  if (overlap_cycles == overlap_before) fail("no two engines ever ran at once");
+  if (grant_wait_cycles == wait_before) fail("no queue head ever waited for its grant");
+endtask
+
+// DR-14, a long matmul and a younger independent load that fails while the matmul runs
+task automatic test_dr14();
+  int unsigned slot;
+  bit seq_busy_at_error;
+  $display("test younger error beside a running matmul");
+  setup_ring(4);
+  u_seq.min_delay = 1500;
+  u_seq.max_delay = 2000;
+  u_mem.slverr_lo = ERR_WINDOW;
+  u_mem.slverr_hi = ERR_WINDOW + 4096;
+  push_cmd(mm_cmd(16'hB000, 16, 16, 16), STAT_DONE);
+  slot = sw_tail;
+  push_cmd(dma_cmd(OP_LOAD, 16'hB001, ERR_WINDOW, 3 * (SPAD_BYTES / 4), 64), STAT_FAILED,
+           CAUSE_READ_SLVERR);
+  push_cmd(dma_cmd(OP_LOAD, 16'hB002, 64'h4_0000, 3 * (SPAD_BYTES / 4) + 1024, 64),
+           STAT_CANCELLED);
+  push_cmd(mm_cmd(16'hB003, 16, 16, 16), STAT_CANCELLED);
+  doorbell();
+  seq_busy_at_error = 1'b0;
+  fork
+    begin
+      do @(posedge clk); while (!(dma_cmd_done_valid && dma_cmd_done.error));
+      seq_busy_at_error = u_seq.busy;
+    end
+  join_none
+  wait_idle();
+  disable fork;
+  if (!seq_busy_at_error) fail("load error did not arrive while the matmul ran");
+  check_records("younger error");
+  check_halt("younger error", CAUSE_READ_SLVERR, slot, ERR_WINDOW);
+  clear_windows();
+  clear_error();
+  u_seq.min_delay = 0;
+  u_seq.max_delay = 60;
+endtask
+
+// DR-3, a matmul waits for a load into its A operand and the load fails
+task automatic test_dr3();
+  int unsigned load_slot;
+  int unsigned mm_slot;
+  $display("test failing load with a waiting matmul");
+  setup_ring(4);
+  u_mem.decerr_lo = ERR_WINDOW;
+  u_mem.decerr_hi = ERR_WINDOW + 4096;
+  load_slot = sw_tail;
+  push_cmd(dma_cmd(OP_LOAD, 16'hC000, ERR_WINDOW, 0, 64), STAT_FAILED, CAUSE_READ_DECERR);
+  mm_slot = sw_tail;
+  push_cmd(mm_cmd(16'hC001, 16, 16, 16), STAT_CANCELLED);
+  push_cmd(sem_cmd(OP_SEM_WAIT, 16'hC002, 3, 1), STAT_CANCELLED);
+  doorbell();
+  wait_idle();
+  if (commands[mm_slot].dispatched) fail("the waiting matmul reached the sequencer");
+  check_records("failing load with a waiter");
+  check_halt("failing load with a waiter", CAUSE_READ_DECERR, load_slot, ERR_WINDOW);
+  clear_windows();
+  clear_error();
+endtask
+
+// records of commands that retire at once are written several at a time
+task automatic test_records_pipelined();
+  longint unsigned start;
+  longint unsigned elapsed;
+  int unsigned count = 24;
+  int unsigned latency = 150;
+  $display("test pipelined records");
+  setup_ring(5);
+  u_mem.min_latency = latency;
+  u_mem.max_latency = latency;
+  u_mem.writes_peak = 0;
+  for (int i = 0; i < count; i++) push_cmd(sem_cmd(OP_SEM_WAIT, 16'(16'hD000 + i), 4, 0), STAT_DONE);
+  start = cycles;
+  doorbell();
+  wait_idle();
+  elapsed = cycles - start;
+  check_records("pipelined records");
+  $display("  %0d waits in %0d cycles at latency %0d, %0d writes outstanding at most", count,
+           elapsed, latency, u_mem.writes_peak);
+  if (u_mem.writes_peak < 2) fail("records never overlapped");
+  if (elapsed > count * latency / 2) fail($sformatf("%0d records took %0d cycles", count, elapsed));
+  u_mem.min_latency = 0;
+  u_mem.max_latency = 20;
+endtask
+
+// a failed record with later records in flight: those may land, the head stops at the failed
+// slot, and after CLEAR_ERROR the commands from there run again and write their records again
+task automatic test_record_error_pipelined();
+  int unsigned count = 12;
+  int unsigned bad = 5;
+  int unsigned landed = 0;
+  expect_t all[$];
+  $display("test record error with records in flight");
+  setup_ring(4);
+  u_mem.min_latency = 40;
+  u_mem.max_latency = 40;
+  u_mem.slverr_lo = CQ_BASE + 8 * bad;
+  u_mem.slverr_hi = CQ_BASE + 8 * bad + 8;
+  for (int i = 0; i < count; i++) push_cmd(sem_cmd(OP_SEM_WAIT, 16'(16'hE000 + i), 4, 0), STAT_DONE);
+  doorbell();
+  wait_idle();
+  all = expects;
+  for (int i = 0; i < count; i++) begin
+    jm_record_t record;
+    record = jm_record_t'(peek_record(all[i].slot));
+    if (i < bad) begin
+      if (record.status !== STAT_DONE || record.tag !== all[i].tag)
+        fail($sformatf("record error: slot %0d record missing", i));
+    end else if (i == bad) begin
+      if (peek_record(all[i].slot) !== '1) fail("record error: the failed record landed");
+    end else if (peek_record(all[i].slot) !== '1) begin
+      landed++;
+      if (record.slot !== 16'(all[i].slot) || record.status !== STAT_DONE ||
+          record.tag !== all[i].tag)
+        fail($sformatf("record error: slot %0d record %0h", i, peek_record(all[i].slot)));
+    end
+  end
+  $display("  %0d records after the failed one landed", landed);
+  expected_retired += bad;
+  rd_check(REG_RETIRED, expected_retired);
+  rd_check(REG_RING_HEAD, bad);
+  check_halt("record error in flight", CAUSE_RECORD_SLVERR, bad, CQ_BASE + 8 * bad);
+  clear_windows();
+  u_mem.min_latency = 0;
+  u_mem.max_latency = 20;
+  expects = all[bad:count-1];
+  poison_records();
+  clear_error();
+  check_records("record error in flight resume");
+endtask
+
 task automatic test_reset();
   $display("test reset under traffic");
   setup_ring(4);
@@ -540,6 +717,11 @@ initial begin
   test_sem_wait();
   test_abort_error();
   test_random(400);
+  test_concurrent(300);
+  test_dr14();
+  test_dr3();
+  test_records_pipelined();
+  test_record_error_pipelined();
   test_reset();
   if (failures == 0) begin
     $display("PASS jm_ctrl_tb %0d cycles", cycles);

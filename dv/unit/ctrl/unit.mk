@@ -1,7 +1,8 @@
 CTRL_SEEDS := 1 29 4711
 CTRL_TB_DIR := dv/unit/ctrl
 CTRL_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/regs/regs.f -f rtl/cmd/cmd.f \
-	-f rtl/axi/axi.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv -f dv/sva/ctrl.f \
+	-f rtl/sb/sb.f -f rtl/axi/axi.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv -f dv/sva/ctrl.f \
+	-f dv/sva/sb.f \
 	$(CTRL_TB_DIR)/jm_ctrl_tb_mem.sv $(CTRL_TB_DIR)/jm_ctrl_tb_engines.sv $(CTRL_TB_DIR)/jm_ctrl_tb_engine.sv \
 	$(CTRL_TB_DIR)/jm_ctrl_tb.sv
 CTRL_DEPS := $(wildcard rtl/*.sv rtl/*/* dv/sva/* $(CTRL_TB_DIR)/*)

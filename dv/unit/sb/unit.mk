@@ -12,7 +12,7 @@ SB_SEEDS := 1 2 3
 # wide: the full scratchpad address and the table size of the top level
 SB_CONFIGS := dense wide
 SB_PARAMS_dense := -GENTRIES=8 -GRESERVED=2 -GID_W=3 -GREGION_W=3 -GADDR_W=8 -GMAX_LEN=48
-SB_PARAMS_wide := -GENTRIES=16 -GRESERVED=2 -GID_W=3 -GREGION_W=3 -GADDR_W=20 -GMAX_LEN=300000
+SB_PARAMS_wide := -GENTRIES=26 -GRESERVED=2 -GID_W=3 -GREGION_W=3 -GADDR_W=20 -GMAX_LEN=300000
 
 $(BUILD_DIR)/unit-sb-dense/Vtb_sb $(BUILD_DIR)/unit-sb-wide/Vtb_sb: \
 		$(BUILD_DIR)/unit-sb-%/Vtb_sb: $(SB_UNIT_DEPS)

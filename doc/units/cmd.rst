@@ -1,0 +1,132 @@
+Command processor
+=================
+
+The command processor (``jm_cmd``) fetches commands from the ring, decodes them, registers their scratchpad ranges in the region scoreboard (``jm_sb``), hands loads, stores, matmuls and post-processes to their engines, executes semaphores, fences and interrupts itself, and retires every command in ring order with one completion record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``jm_cmd``
+     - issue, retirement queue, engine queues, stop point, records, drain, sweep and halt
+   * - ``jm_cmd_fetch``
+     - ring reads, prefetch buffer of PREFETCH_DEPTH (4) commands
+   * - ``jm_cmd_decode``
+     - five-stage field, extent and range decode
+   * - ``jm_cmd_ranges``
+     - registration of one command's ranges, one beat per cycle
+   * - ``jm_cmd_queue``
+     - ring-order queue of one engine with its descriptor register
+   * - ``jm_cmd_write``
+     - record and signal writes, RECORD_DEPTH (4) outstanding
+   * - ``jm_cmd_pkg``
+     - depths, range and queue types
+
+Issue
+-----
+
+Decoded commands are issued in ring order, one per cycle at most. Every issued command takes the next entry of the retirement queue (RETIRE_DEPTH, 8 entries), and the index of that entry is its command id. The id travels in ``jm_job_t`` through the engine and returns with its completion, and it names the command in the scoreboard. An id is reused only after its command has retired.
+
+A load, store, matmul or post-process is issued when the queue of its engine has room and the range register is free. In the same cycle its ranges go to ``jm_cmd_ranges`` and its descriptor, carrying the id, to the engine queue. A wait is issued once its semaphore is high enough and holds every later command in decode until then. A signal, fence or interrupt is issued only when every earlier command has retired. A command that fails decode is issued directly into the retirement queue as FAILED.
+
+Scoreboard ranges
+-----------------
+
+Decode computes every scratchpad range of a command as the bounding range [base, end) of its strided region, from the same extent sums it uses for the RANGE check. Each range has a fixed region number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Load or store
+     - Matmul
+     - Post-process
+   * - 0
+     -
+     - A (read), if in the scratchpad
+     - source (read)
+   * - 1
+     - scratchpad range (written by a load, read by a store)
+     - B (read), if in the scratchpad
+     - destination (written)
+   * - 2
+     -
+     - C (written), if in the scratchpad
+     - row values, 4 bytes per row (read)
+   * - 3
+     -
+     - A scales (read)
+     - reductions, 4 bytes per row (written)
+   * - 4
+     -
+     - B scales (read)
+     -
+   * - 5
+     -
+     - channel scales and bias (read)
+     - channel scales and bias (read)
+   * - 6
+     -
+     - staging region (written), with any operand in memory
+     -
+
+``jm_cmd_ranges`` sends the used ranges of one command to the scoreboard, lowest region first, and marks the last one. It takes the next command in the cycle its last beat is accepted, so a command with one range registers in one cycle. A full table holds the beat and so stalls issue, never a dispatched command.
+
+The table has SB_ENTRIES (26) entries, SB_RESERVED (2) of them kept for the oldest command. A matmul or post-process uses at most six ranges, so four of them fit beside the reserved entries. The scoreboard takes three releases per cycle.
+
+Dispatch
+--------
+
+The DMA queue (DMA_QUEUE_DEPTH, 4) holds loads and stores, the matmul queue (2) holds matmuls for the sequencer and the post-process queue (2) holds post-processes for the post-processor. Each queue moves its head into a descriptor register when ``sb_cmd_granted`` is set for the head's id, the register is free or being taken, and the head is older than the stop point. The register holds the descriptor until the engine takes it. A waiting head therefore holds no engine, and each queue keeps ring order while the three queues run independently. The DMA queue offers the next load while the current one runs, which keeps the DMA read channel busy across command boundaries.
+
+Every engine reports its completions with the id. The completion clears the pending flag of the retirement entry and, one cycle later from a register, releases every range of the command. The DMA and the sequencer report a command only after their last scratchpad access, so the release needs no retirement.
+
+Retirement and records
+----------------------
+
+The retirement queue holds commands in ring order. A record is issued for the oldest entry without a record once its command is no longer pending, and up to RECORD_DEPTH records are in flight. Responses return in order on AXI ID 0x8. An OKAY response retires the oldest entry, advances RING_HEAD and counts RETIRED.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record write
+     - Effect
+   * - OKAY for a DONE entry
+     - retires it
+   * - OKAY for a FAILED entry
+     - retires it, latches the error and starts the drain
+   * - SLVERR or DECERR
+     - latches RECORD_SLVERR or RECORD_DECERR for that slot and starts the drain, later responses are ignored
+
+No record is issued after a FAILED one, so a FAILED record is always the last in flight. The records of a cancel or abort sweep are written one at a time.
+
+Errors
+------
+
+A failure is a decode failure, an engine completion with an error or a failed signal write. The first failure latches RING_TAIL as the end of the cancel range and stops issue. The oldest failing command is the stop point: queue heads older than it are still dispatched, younger ones are not. Older commands therefore finish in their engines and retire normally. When the FAILED record has returned OKAY, every older command has retired. The drain then starts.
+
+The drain holds ``cmd_eng_abort`` until the DMA and the sequencer report idle, and for at least one cycle. In the same cycles the engine queues, the range register and the scoreboard (every id) are flushed. Younger commands that were already in an engine are stopped there. Once fetch, the writer and the scoreboard are idle too, the sweep writes CANCELLED records from RING_HEAD to the latched tail, and the block halts. A wait blocked in decode is dropped with the rest of decode when fetching restarts.
+
+An abort takes the same drain at once, without waiting for older commands, and sweeps with ABORTED records.
+
+Verification
+------------
+
+``make test-ctrl`` runs ``jm_ctrl_tb`` for both builds and three seeds each. The testbench connects the registers, the command processor, the scoreboard and the AXI master to a memory model, a DMA stand-in and two engine stand-ins, which run at the same time with random delays. It computes the scratchpad ranges of every command it writes from the command fields and checks at every engine handshake that no older, unfinished command has a conflicting range. ``jm_cmd_chk`` asserts that a descriptor reaches its engine only while its id is granted and that records are issued in ring order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - concurrent
+     - 300 random loads, stores, matmuls and post-processes over four scratchpad areas; fails unless two engines ran at once and a queue head waited for its grant
+   * - younger error
+     - DR-14: a long matmul and a younger independent load that gets SLVERR while the matmul runs; the matmul retires DONE, the load FAILED, the rest CANCELLED
+   * - failing load with a waiter
+     - DR-3: a matmul waits for a load into its A operand and the load gets DECERR; the matmul never reaches the sequencer and retires CANCELLED
+   * - pipelined records
+     - 24 waits at 150 cycles of memory latency must retire in fewer than 1,800 cycles with more than one record write outstanding
+   * - record error with records in flight
+     - the record of slot 5 fails with later records in flight; earlier records are exact, later ones are either absent or exact, RING_HEAD stays at 5, and after CLEAR_ERROR every record is rewritten

@@ -54,8 +54,8 @@ a completion record for each.
 | Output conversion to FP32, BF16, E4M3, E5M2, INT8 or raw INT32 with channel scale, bias and overflow mode | built, tested at the top level (small build) |
 | Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax | built, tested at the top level (small build) |
 | Special-function unit: exp, tanh, sigmoid, GELU, SiLU, reciprocal, reciprocal square root (CORDIC) | built, unit testbench on both lane counts, accuracy sweep |
-| Region scoreboard (`jm_sb`) | built with its unit testbench and proofs, not yet connected |
-| Concurrent engine commands, pipelined completion records | not built |
+| Region scoreboard (`jm_sb`) | built with its unit testbench and proofs, in the command processor |
+| Concurrent engine commands, pipelined completion records | built, tested at the top level (small build) and in the control testbench (both builds) |
 | Operands in memory, batching, transposes | not built |
 
 `doc/known_issues.rst` lists every missing feature, every test that fails or
