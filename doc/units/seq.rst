@@ -1,66 +1,246 @@
 GEMM sequencer
 ==============
 
-The sequencer (``jm_seq``) expands one decoded matmul into accumulator tiles and K passes. It walks N tiles in the outer loop, M tiles of up to 512 rows (one accumulator half) inside, and K passes innermost in ascending K. A pass covers R values of K (INT8, large-build FP8) or 2R (E2M1, small-build FP8), and an N tile covers C columns, C/2 for small-build FP8. A tile takes the next accumulator half, and the halves alternate take by take across commands and aborts. Before the first pass of a tile the sequencer waits until ``acc_seq_owned`` of that half is 0 and then asserts ``seq_acc_take_valid`` for one cycle. Addresses advance by additions and shifts only.
+The sequencer (``jm_seq``) expands one decoded matmul into accumulator tiles, K groups and passes. It walks batches in the outer loop, then N tiles, M tiles of T rows, K groups of G passes and passes in ascending K. Operands in memory are read through the sequencer's own DMA queue into double-buffered staging buffers, and C in memory is written by the drain into a staging buffer and stored from there. Block scales and channel vectors are always read from the scratchpad. Addresses advance by additions and shifts only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``jm_seq``
+     - command register, staging buffer credits, DMA queue and completions, drain and tile queues, command done
+   * - ``jm_seq_plan``
+     - tile height T, resident A, group size, B panels and buffer placement, five pipeline stages
+   * - ``jm_seq_group``
+     - loop nest down to K groups, prefetch requests, group records
+   * - ``jm_seq_walk``
+     - takes, passes of each group, drains, staging buffer release marks
+   * - ``jm_seq_pkg``
+     - plan, group, store and tracking records
+
+Plan
+----
+
+A command is planned in six cycles after it is accepted. A pass covers Kp values of K (R for INT8 and large-build FP8, 2R for E2M1 and small-build FP8) and an N tile covers Nt columns (C, or C/2 for small-build FP8). With no operand in memory T is 512 and a K group is the whole of K, as the scratchpad walk needs no staging. Otherwise T, a resident A, G and B panels follow the rule of the specification (doc/interface.rst, Matmul, Staging region). With only C in memory the K group is again the whole of K.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after accept
+     - Result
+   * - 1
+     - pass shape, M rounded up to a power of two, Need(T, 1) for every T, size W of all of A (one 17 x 20 bit product)
+   * - 2
+     - T for a streamed A, W + Need'(T, 1) for every T
+   * - 3
+     - resident A and its T, then Need(T, G) for G = 1, 2, 4, 8
+   * - 4
+     - G, space of A and C beside two B panels
+   * - 5
+     - B panels, then slot addresses and row strides
+   * - 6
+     - plan valid, the group walk may start
+
+Loop nest
+---------
+
+``jm_seq_group`` keeps one position per operand and loop level and produces one group record per K group. A group that reads from memory first takes its buffer credits, then requests its A and B blocks, and is pushed into a two-entry group queue. ``jm_seq_walk`` pops the records in order. With a resident A, the M tiles of the first N tile of each batch are T_MIN rows high (sub-tiles), and so are those of the last N tile when B is in the scratchpad or held in panels. The other N tiles use T.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Count
+     - A moves by
+     - B moves by
+     - C moves by
+   * - batch
+     - batch
+     - 64 a_batch_stride
+     - 64 b_batch_stride
+     - 64 c_batch_stride
+   * - N tile
+     - ceil(N / Nt)
+     - back to the batch start
+     - Nt e, or Nt b_stride with b_trans
+     - Nt o
+   * - M tile
+     - ceil(M / T), or ceil(M / T_MIN) in sub-tiled N tiles
+     - T a_stride, or T e with a_trans
+     - back to the N tile start
+     - T c_stride
+   * - K group
+     - ceil(K / (G Kp))
+     - G Kp e, or G Kp a_stride with a_trans
+     - G Kp b_stride, or G Kp e with b_trans
+     -
+
+Here e is the element size (1/2 byte for E2M1) and o the output element size. The scale addresses move as before: the A scales by T ceil(K/32) per M tile, the B scales by Nt ceil(K/32) per N tile, and both by G Kp / 32 per K group. Batches do not move the scales or the vectors.
+
+Prefetch requests
+-----------------
+
+Every request is one DMA descriptor of count2 = 1 with the job of the matmul. A transposed operand is staged in its stored orientation, so the block is a set of stored rows in either case. m0, n0 and k0 are the origin of the group, rows = min(T, M - m0) and kv = min(G Kp, K - k0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Made for
+     - mem_addr
+     - count1 rows of
+     - spad_addr
+   * - A streamed
+     - every group
+     - A[m0][k0] of the batch, or stored (k0, m0) with a_trans
+     - kv e bytes for rows rows, or rows e bytes for kv rows
+     - A buffer of the group
+   * - A resident
+     - first group of each tile of the first N tile
+     - A[m0][0] of the batch
+     - K e bytes for rows rows
+     - row m0 of the resident A
+   * - B streamed
+     - every group
+     - B[k0][n0] of the batch, or stored (n0, k0) with b_trans
+     - n_valid e bytes for kv rows, or kv e bytes for n_valid rows
+     - B buffer of the group
+   * - B panel
+     - first group of the first tile of each N tile
+     - B[0][n0] of the batch, or stored (n0, 0) with b_trans
+     - n_valid e bytes for K rows, or K e bytes for n_valid rows
+     - panel of the N tile
+   * - C store
+     - every tile, after its post-processor done
+     - C[m0][n0] of the batch
+     - n_valid o bytes for rows rows
+     - C buffer of the tile
+
+The memory stride is a_stride, b_stride or c_stride, and the scratchpad stride that of the buffer. Stores are placed in the DMA queue ahead of prefetch requests. Completions return in queue order, and a small queue of request kinds tells a landed group (the last request of a staged group) from a finished store.
 
 Passes
 ------
 
-One pass per cycle can be handed to the feeder.
+A group is walked once its requests have landed. The first group of a tile waits for its take, which needs ``acc_seq_owned`` of the next half at 0 and, with C in memory, a free C buffer. One pass per cycle can be handed to the feeder.
 
 .. list-table::
    :header-rows: 1
 
    * - Field
      - Value
-   * - a_addr
-     - address of A[m0][k0] (byte k0/2 of the row at E2M1)
-   * - b_addr
-     - address of B[k0][n0] (byte n0/2 of the row at E2M1)
-   * - a_scale_addr
-     - a_scale_addr + m0 * S + k0/32
-   * - b_scale_addr
-     - b_scale_addr + n0 * S + k0/32
-   * - scale_stride
-     - S = ceil(K/32)
+   * - a_addr, a_stride
+     - group start plus i Kp e (i Kp times the stride with a_trans), in the A buffer or the scratchpad operand
+   * - b_addr, b_stride
+     - group start plus i Kp times the stride (i Kp e with b_trans), in the B buffer or the scratchpad operand
+   * - a_scale_addr, b_scale_addr
+     - a_scale_addr + m0 ceil(K/32) + k/32, b_scale_addr + n0 ceil(K/32) + k/32
    * - rows
-     - min(512, M - m0)
+     - min(T, M - m0), with T_MIN for T in sub-tiled N tiles
    * - k_valid
-     - min(K per pass, K - k0)
+     - min(Kp, K - k)
    * - n_valid
-     - min(N tile, N - n0)
-   * - half
-     - half taken for the tile
-   * - first
-     - k0 = 0
-   * - last
-     - last pass of the tile
+     - min(Nt, N - n0)
+   * - first, last
+     - first pass of the tile, last pass of the tile
 
+Staging buffers
+---------------
 
-Strides, formats and the scale flags are copied from the command. The shape of the command (K per pass, N tile and the address steps) is fixed when the command is accepted, and C moves by the size of an output element per column (4 bytes for INT32 and FP32, 2 for BF16, 1 for the 8-bit formats).
-
-Drains and completion
----------------------
-
-When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, address of C[m0][n0], c_stride, vec_addr, N and n0) enters a two-entry queue. The queue head is offered to the accumulator and to the post-processor, each with its own handshake, and leaves when both have taken it. A four-entry queue holds one record per drained tile with the job and a flag for the last tile of the command. Each ``vpu_seq_done_valid`` pulse retires one record, and the record of the last tile raises ``seq_cmd_done_valid`` in the next cycle with error 0. The last pass of a tile waits while either queue is full. A new matmul is accepted as soon as the walk of the previous one has ended, while its drains are still running.
-
-Timing
-------
+A buffer is reused only after every row of the passes that read it has been launched. The walk counts the rows it hands over, and at the last pass of a group that ends the use of an A or B buffer it records that count as the buffer's release mark. The sequencer counts ``feed_seq_row_launch`` and returns the credit when the count reaches the oldest mark. A row is launched only after its activation line has landed and its weights are loaded, so the feeder reads nothing of a pass after its last row.
 
 .. list-table::
    :header-rows: 1
 
-   * - Quantity
-     - Value
-   * - Command accepted to take
-     - 1 cycle, half free
-   * - Take to first pass valid
-     - 1 cycle
-   * - Last vpu done of a command to seq_cmd_done_valid
-     - 1 cycle
+   * - Buffer
+     - Credits
+     - Taken
+     - Returned
+   * - A streamed
+     - 2
+     - one per group
+     - after the last pass of the group
+   * - A resident
+     - both A credits
+     - at the first request of a batch
+     - after the last pass of the batch
+   * - B streamed
+     - 2
+     - one per group
+     - after the last pass of the group
+   * - B panel
+     - 2
+     - one per N tile
+     - after the last pass of the N tile
+   * - C
+     - 2
+     - at the take of a tile
+     - when the tile's store has completed
 
+A group waits for its requests to land (the last request of a group marks it in the queue of request kinds). A command that stages operands starts only when every buffer of the command before it is free, because the two staging regions may overlap.
 
-Idle and abort
---------------
+Drains and completion
+---------------------
 
-``seq_cmd_idle`` is asserted when no command is held or walked, both queues are empty and the feeder, accumulator and post-processor report idle. While ``cmd_eng_abort`` is asserted the walk and both queues are dropped, no command is accepted and no take, pass, drain or done is issued. The DMA queue (``seq_dma_desc_valid``) stays 0 while every operand sits in the scratchpad.
+When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, C address and stride, vec_addr, N and n0) enters a two-entry queue, and a record of the tile enters a four-entry queue. With C in memory the drain names the tile's C buffer. The drain queue head is offered to the accumulator and to the post-processor, each with its own handshake. Each ``vpu_seq_done_valid`` pulse retires one tile record. A tile with C in memory then queues its store. The command is done with the post-processor done of its last tile, or with C in memory when the store of its last tile completes, and ``seq_cmd_done_valid`` follows one cycle later.
+
+Rate
+----
+
+``make seq-rate`` runs the 512 x 512 x 512 INT8 matmul with A and B in memory on both builds against timing stand-ins: a drain of rows x C / L cycles, and a memory of 200 cycles latency whose reads and writes each move the bus width per cycle, or less for rows shorter than 1 KiB (64 bursts in flight), one request after another. These are estimates of the sequencer's schedule, not measurements of the block. The small build's scratchpad cannot hold C in INT8 below a staging region, so those rows are not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - C placement and output
+     - Staging region
+     - Cycles
+     - Array cycles / cycles
+   * - large
+     - scratchpad, INT8
+     - 256 KiB
+     - 66,285
+     - 49.4%
+   * - large
+     - scratchpad, INT8
+     - 512 KiB
+     - 36,353
+     - 90.1%
+   * - large
+     - memory, INT32
+     - 256 KiB
+     - 66,487
+     - 49.3%
+   * - large
+     - memory, INT32
+     - 512 KiB
+     - 38,093
+     - 86.0%
+   * - large
+     - memory, INT32
+     - 1,023 KiB
+     - 38,427
+     - 85.3%
+   * - small
+     - memory, INT32
+     - 64 KiB
+     - 924,087
+     - 56.7%
+   * - small
+     - memory, INT32
+     - 128 KiB
+     - 874,935
+     - 59.9%
+   * - small
+     - memory, INT32
+     - 255 KiB
+     - 595,144
+     - 88.1%
+
+On the large build A stays resident only from 512 KiB. With 256 KiB it is streamed once per N tile in rows of G Kp bytes, which the 64 reads in flight at 200 cycles cannot carry at the array's rate. About 2,300 of the large build's lost cycles lie before the first pass, where the first B panel of 64-byte rows arrives at about 20 bytes per cycle. On the small build A is never resident for this matmul, and the 255 KiB region reaches G = 8, whose 128-byte rows keep the 16-byte bus full.
+
+Errors and abort
+----------------
+
+A prefetch or store completion with an error ends the command at once with that cause and address in ``seq_cmd_done``. No further group, take or pass is started, and later completions of the same job are dropped until the abort that the command processor then asserts. While ``cmd_eng_abort`` is asserted the plan, both walks, every queue and every credit are reset and no request, take, pass, drain or done is issued. ``seq_cmd_idle`` is asserted when no command is held, every queue is empty, every A and B buffer is free and the feeder, accumulator and post-processor report idle.

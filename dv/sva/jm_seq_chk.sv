@@ -93,6 +93,7 @@ module jm_seq_chk
       cmd_eng_abort |-> !(seq_cmd_done_valid || seq_acc_take_valid || seq_feed_pass_valid
       || seq_acc_drain_valid || seq_vpu_drain_valid));
 
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_dma_desc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_eng_abort |-> !seq_dma_desc_valid)
+  else $error("prefetch or store requested while aborting");
 
 endmodule

@@ -1,5 +1,6 @@
 module jm_seq
   import jm_pkg::*;
+  import jm_seq_pkg::*;
 #(
     parameter jm_build_e BUILD = JM_BUILD_LARGE
 ) (
@@ -24,6 +25,7 @@ module jm_seq
     input  logic     seq_feed_pass_ready,
     output jm_pass_t seq_feed_pass,
     input  logic     feed_seq_idle,
+    input  logic     feed_seq_row_launch,
 
     output logic                       seq_acc_take_valid,
     output logic                       seq_acc_take_half,
@@ -40,351 +42,425 @@ module jm_seq
     input  logic      vpu_seq_idle
 );
 
-  typedef jm_cfg#(BUILD) cfg;
-  localparam int unsigned ROWS = cfg::ROWS;
-  localparam int unsigned COLS = cfg::COLS;
-  localparam int unsigned DIM_W = 17;
-  localparam int unsigned ROWS_LOG2 = $clog2(ROWS);
-  localparam int unsigned COLS_LOG2 = $clog2(COLS);
-  localparam int unsigned BLOCK_LOG2 = $clog2(BLOCK_K);
-  localparam bit SMALL = (BUILD == JM_BUILD_SMALL);
-  localparam int unsigned HALF_LOG2 = $clog2(ACC_HALF_ROWS);
   localparam int unsigned DRAIN_DEPTH = 2;
   localparam int unsigned TRACK_DEPTH = 4;
-
-  localparam logic [DIM_W-1:0] HALF_DIM = DIM_W'(ACC_HALF_ROWS);
-
-  typedef logic [SPAD_ADDR_W-1:0] addr_t;
-  typedef logic [DIM_W-1:0] dim_t;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned REQUEST_DEPTH = 8;
+  localparam int unsigned DONE_DEPTH = 2;
 
   typedef enum logic [1:0] {
-    WALK_IDLE,
-    WALK_TAKE,
-    WALK_PASS
-  } walk_state_e;
+    SEQ_IDLE,
+    SEQ_PLAN,
+    SEQ_READY,
+    SEQ_RUN
+  } seq_state_e;
 
-  // one drained tile awaiting its post-processor done
-  typedef struct packed {
-    jm_job_t job;
-    logic    cmd_last;
-  } track_t;
+  seq_state_e state_q;
+  jm_mm_desc_t cmd_q;
+  jm_seq_plan_t plan;
+  logic plan_valid;
+  logic abort;
+  logic stop;
+  logic run_start;
+  logic group_busy;
+  logic walk_busy;
 
-  // pass and tile sizes of one command, in elements, bytes and blocks
-  typedef struct packed {
-    logic [3:0] k_log2;
-    logic [3:0] n_log2;
-    addr_t      a_step;
-    addr_t      b_col_step;
-    logic [2:0] block_step;
-    logic [1:0] c_log2;
-  } shape_t;
+  assign abort = cmd_eng_abort;
 
-  function automatic shape_t command_shape(jm_in_fmt_e a_fmt, jm_in_fmt_e b_fmt,
-                                           jm_out_fmt_e out_fmt);
-    shape_t shape;
-    logic   fp4;
-    logic   fp8;
-    fp4 = (a_fmt == FMT_E2M1);
-    fp8 = (a_fmt == FMT_E4M3 || a_fmt == FMT_E5M2) && (b_fmt == FMT_E4M3 || b_fmt == FMT_E5M2);
-    shape.k_log2 = 4'(ROWS_LOG2);
-    shape.n_log2 = 4'(COLS_LOG2);
-    shape.a_step = addr_t'(ROWS);
-    shape.b_col_step = addr_t'(COLS);
-    if (fp4) begin
-      shape.k_log2 = 4'(ROWS_LOG2 + 1);
-      shape.b_col_step = addr_t'(COLS / 2);
-    end else if (fp8 && SMALL) begin
-      shape.k_log2 = 4'(ROWS_LOG2 + 1);
-      shape.n_log2 = 4'(COLS_LOG2 - 1);
-      shape.a_step = addr_t'(2 * ROWS);
-      shape.b_col_step = addr_t'(COLS / 2);
-    end
-    shape.block_step = 3'((1 << shape.k_log2) >> BLOCK_LOG2);
-    unique case (out_fmt)
-      OUT_INT32, OUT_FP32: shape.c_log2 = 2'd2;
-      OUT_BF16: shape.c_log2 = 2'd1;
-      default: shape.c_log2 = 2'd0;
-    endcase
-    return shape;
-  endfunction
+  // queue levels, read only by the bound checker
+  logic [$clog2(SLOTS+1)-1:0] group_count;
+  logic [$clog2(SLOTS+1)-1:0] a_mark_level;
+  logic [$clog2(SLOTS+1)-1:0] b_mark_level;
+  logic [$clog2(REQUEST_DEPTH+1)-1:0] request_count;
+  logic [$clog2(DRAIN_DEPTH+1)-1:0] drain_count;
+  logic [$clog2(TRACK_DEPTH+1)-1:0] track_count;
+  logic [$clog2(SLOTS+1)-1:0] store_count;
+  logic [$clog2(DONE_DEPTH+1)-1:0] tile_done_count;
+  logic [$clog2(DONE_DEPTH+1)-1:0] dma_done_count;
+  logic a_mark_room;
+  logic b_mark_room;
+  logic store_room;
+  logic tile_done_room;
+  logic dma_done_room;
 
-  walk_state_e                             walk_state_q;
-  jm_mm_desc_t                             cmd_q;
-  shape_t                                  shape_q;
-  logic        [                     16:0] scale_stride_q;
-  addr_t                                   a_scale_tile_q;
-  addr_t                                   a_scale_pass_q;
-  addr_t                                   b_scale_col_q;
-  addr_t                                   b_scale_pass_q;
-  logic                                    half_q;
-  logic                                    tile_half_q;
-  logic                                    pass_first_q;
-  dim_t                                    m_left_q;
-  dim_t                                    n_left_q;
-  dim_t                                    k_left_q;
-  addr_t                                   a_tile_q;
-  addr_t                                   a_pass_q;
-  addr_t                                   b_col_q;
-  addr_t                                   b_pass_q;
-  addr_t                                   c_col_q;
-  addr_t                                   c_tile_q;
+  // command register and start
+  logic cmd_accept;
+  logic slots_free;
+  logic [1:0] a_credit_q;
+  logic [1:0] b_credit_q;
+  logic [1:0] c_credit_q;
 
-  logic                                    cmd_accept;
-  logic                                    take_fire;
-  logic                                    pass_fire;
-  logic                                    pass_last;
-  logic                                    tile_m_last;
-  logic                                    tile_n_last;
-  logic                                    track_room;
-  dim_t                                    rows_cur;
-  dim_t                                    k_valid_cur;
-  dim_t                                    n_valid_cur;
-  addr_t                                   a_stride_m_tile;
-  addr_t                                   b_stride_pass;
-  addr_t                                   c_stride_m_tile;
-  addr_t                                   c_col_step;
-  dim_t                                    k_pass;
-  dim_t                                    n_tile;
-  addr_t                                   a_scale_m_tile;
-  addr_t                                   b_scale_n_tile;
-  shape_t                                  shape_in;
-  jm_drain_t                               drain_cur;
-
-  logic        [$clog2(DRAIN_DEPTH+1)-1:0] drain_count;
-  logic        [$clog2(TRACK_DEPTH+1)-1:0] track_count;
-  logic                                    drain_push_ready;
-  logic                                    drain_valid;
-  logic                                    drain_pop;
-  jm_drain_t                               drain_head;
-  logic                                    drain_acc_sent_q;
-  logic                                    drain_vpu_sent_q;
-  logic                                    drain_acc_fire;
-  logic                                    drain_vpu_fire;
-
-  logic                                    track_push_ready;
-  logic                                    track_valid;
-  track_t                                  track_cur;
-  track_t                                  track_head;
-  logic                                    done_valid_q;
-  jm_job_t                                 done_job_q;
-
-  // current pass geometry
-  assign shape_in = command_shape(cmd_seq_mm.a_fmt, cmd_seq_mm.b_fmt, cmd_seq_mm.out.out_fmt);
-  assign k_pass = dim_t'(1) << shape_q.k_log2;
-  assign n_tile = dim_t'(1) << shape_q.n_log2;
-  assign rows_cur = (m_left_q > HALF_DIM) ? HALF_DIM : m_left_q;
-  assign k_valid_cur = (k_left_q > k_pass) ? k_pass : k_left_q;
-  assign n_valid_cur = (n_left_q > n_tile) ? n_tile : n_left_q;
-  assign pass_last = (k_left_q <= k_pass);
-  assign tile_m_last = (m_left_q <= HALF_DIM);
-  assign tile_n_last = (n_left_q <= n_tile);
-
-  assign a_stride_m_tile = addr_t'({cmd_q.a_stride, HALF_LOG2'(0)});
-  assign c_stride_m_tile = addr_t'({cmd_q.c_stride, HALF_LOG2'(0)});
-  assign b_stride_pass = addr_t'(cmd_q.b_stride) << shape_q.k_log2;
-  assign c_col_step = addr_t'(n_tile) << shape_q.c_log2;
-  assign a_scale_m_tile = addr_t'({scale_stride_q, HALF_LOG2'(0)});
-  assign b_scale_n_tile = addr_t'(scale_stride_q) << shape_q.n_log2;
-
-  // handshakes
-  assign track_room = drain_push_ready && track_push_ready;
+  assign cmd_seq_mm_ready = (state_q == SEQ_IDLE) && !abort;
   assign cmd_accept = cmd_seq_mm_valid && cmd_seq_mm_ready;
-  assign take_fire = (walk_state_q == WALK_TAKE) && !acc_seq_owned[half_q] && !cmd_eng_abort;
-  assign pass_fire = seq_feed_pass_valid && seq_feed_pass_ready;
+  assign slots_free = (a_credit_q == 2'(SLOTS)) && (b_credit_q == 2'(SLOTS))
+      && (c_credit_q == 2'(SLOTS));
 
-  assign cmd_seq_mm_ready = (walk_state_q == WALK_IDLE) && !cmd_eng_abort;
-  assign seq_acc_take_valid = take_fire;
-  assign seq_acc_take_half = half_q;
+  // a staged command starts only when the buffers of the one before are free, because the
+  // two staging regions may overlap
+  assign run_start = (state_q == SEQ_READY) && !abort && !stop
+      && (slots_free || !(cmd_q.a_mem || cmd_q.b_mem || cmd_q.c_mem));
 
-  assign seq_feed_pass_valid = (walk_state_q == WALK_PASS) && !cmd_eng_abort
-      && (!pass_last || track_room);
-
-  always_comb begin
-    seq_feed_pass = '0;
-    seq_feed_pass.a_fmt = cmd_q.a_fmt;
-    seq_feed_pass.b_fmt = cmd_q.b_fmt;
-    seq_feed_pass.a_trans = cmd_q.a_trans;
-    seq_feed_pass.b_trans = cmd_q.b_trans;
-    seq_feed_pass.a_scaled = cmd_q.a_scaled;
-    seq_feed_pass.b_scaled = cmd_q.b_scaled;
-    seq_feed_pass.a_addr = a_pass_q;
-    seq_feed_pass.a_stride = cmd_q.a_stride;
-    seq_feed_pass.b_addr = b_pass_q;
-    seq_feed_pass.b_stride = cmd_q.b_stride;
-    seq_feed_pass.a_scale_addr = a_scale_pass_q;
-    seq_feed_pass.b_scale_addr = b_scale_pass_q;
-    seq_feed_pass.scale_stride = scale_stride_q;
-    seq_feed_pass.rows = rows_cur[9:0];
-    seq_feed_pass.k_valid = k_valid_cur;
-    seq_feed_pass.n_valid = n_valid_cur;
-    seq_feed_pass.half = tile_half_q;
-    seq_feed_pass.first = pass_first_q;
-    seq_feed_pass.last = pass_last;
-  end
-
-  always_comb begin
-    drain_cur = '0;
-    drain_cur.half = tile_half_q;
-    drain_cur.rows = rows_cur[9:0];
-    drain_cur.n_valid = n_valid_cur;
-    drain_cur.out = cmd_q.out;
-    drain_cur.c_addr = c_tile_q;
-    drain_cur.c_stride = cmd_q.c_stride;
-    drain_cur.sfu_fn = cmd_q.sfu_fn;
-    drain_cur.vec_addr = cmd_q.vec_addr;
-    drain_cur.n = cmd_q.n;
-    drain_cur.n0 = cmd_q.n - n_left_q;
-  end
-
-  // command register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_q <= '0;
-      shape_q <= '0;
-      scale_stride_q <= '0;
     end else if (cmd_accept) begin
       cmd_q <= cmd_seq_mm;
-      shape_q <= shape_in;
-      scale_stride_q <= (cmd_seq_mm.k + 17'(BLOCK_K - 1)) >> BLOCK_LOG2;
     end
   end
 
-  // loop nest, n outer, m inside, k innermost
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_state_q <= WALK_IDLE;
-      pass_first_q <= 1'b0;
-      m_left_q <= '0;
-      n_left_q <= '0;
-      k_left_q <= '0;
-      a_tile_q <= '0;
-      a_pass_q <= '0;
-      b_col_q <= '0;
-      b_pass_q <= '0;
-      c_col_q <= '0;
-      c_tile_q <= '0;
-      a_scale_tile_q <= '0;
-      a_scale_pass_q <= '0;
-      b_scale_col_q <= '0;
-      b_scale_pass_q <= '0;
-    end else if (cmd_eng_abort) begin
-      walk_state_q <= WALK_IDLE;
+      state_q <= SEQ_IDLE;
+    end else if (abort) begin
+      state_q <= SEQ_IDLE;
     end else begin
-      unique case (walk_state_q)
-        WALK_IDLE: begin
-          if (cmd_accept) begin
-            walk_state_q <= WALK_TAKE;
-            pass_first_q <= 1'b1;
-            m_left_q <= cmd_seq_mm.m;
-            n_left_q <= cmd_seq_mm.n;
-            k_left_q <= cmd_seq_mm.k;
-            a_tile_q <= addr_t'(cmd_seq_mm.a_addr);
-            a_pass_q <= addr_t'(cmd_seq_mm.a_addr);
-            b_col_q <= addr_t'(cmd_seq_mm.b_addr);
-            b_pass_q <= addr_t'(cmd_seq_mm.b_addr);
-            c_col_q <= addr_t'(cmd_seq_mm.c_addr);
-            c_tile_q <= addr_t'(cmd_seq_mm.c_addr);
-            a_scale_tile_q <= cmd_seq_mm.a_scale_addr;
-            a_scale_pass_q <= cmd_seq_mm.a_scale_addr;
-            b_scale_col_q <= cmd_seq_mm.b_scale_addr;
-            b_scale_pass_q <= cmd_seq_mm.b_scale_addr;
-          end
-        end
-
-        WALK_TAKE: begin
-          if (take_fire) begin
-            walk_state_q <= WALK_PASS;
-          end
-        end
-
-        WALK_PASS: begin
-          if (pass_fire && !pass_last) begin
-            pass_first_q <= 1'b0;
-            k_left_q <= k_left_q - k_pass;
-            a_pass_q <= a_pass_q + shape_q.a_step;
-            b_pass_q <= b_pass_q + b_stride_pass;
-            a_scale_pass_q <= a_scale_pass_q + addr_t'(shape_q.block_step);
-            b_scale_pass_q <= b_scale_pass_q + addr_t'(shape_q.block_step);
-          end else if (pass_fire) begin
-            pass_first_q <= 1'b1;
-            k_left_q <= cmd_q.k;
-            if (!tile_m_last) begin
-              walk_state_q <= WALK_TAKE;
-              m_left_q <= m_left_q - HALF_DIM;
-              a_tile_q <= a_tile_q + a_stride_m_tile;
-              a_pass_q <= a_tile_q + a_stride_m_tile;
-              b_pass_q <= b_col_q;
-              c_tile_q <= c_tile_q + c_stride_m_tile;
-              a_scale_tile_q <= a_scale_tile_q + a_scale_m_tile;
-              a_scale_pass_q <= a_scale_tile_q + a_scale_m_tile;
-              b_scale_pass_q <= b_scale_col_q;
-            end else if (!tile_n_last) begin
-              walk_state_q <= WALK_TAKE;
-              m_left_q <= cmd_q.m;
-              n_left_q <= n_left_q - n_tile;
-              a_tile_q <= addr_t'(cmd_q.a_addr);
-              a_pass_q <= addr_t'(cmd_q.a_addr);
-              b_col_q <= b_col_q + shape_q.b_col_step;
-              b_pass_q <= b_col_q + shape_q.b_col_step;
-              c_col_q <= c_col_q + c_col_step;
-              c_tile_q <= c_col_q + c_col_step;
-              a_scale_tile_q <= cmd_q.a_scale_addr;
-              a_scale_pass_q <= cmd_q.a_scale_addr;
-              b_scale_col_q <= b_scale_col_q + b_scale_n_tile;
-              b_scale_pass_q <= b_scale_col_q + b_scale_n_tile;
-            end else begin
-              walk_state_q <= WALK_IDLE;
-            end
-          end
-        end
-
-        default: walk_state_q <= WALK_IDLE;
+      unique case (state_q)
+        SEQ_IDLE:  if (cmd_accept) state_q <= SEQ_PLAN;
+        SEQ_PLAN:  if (plan_valid) state_q <= SEQ_READY;
+        SEQ_READY: if (run_start) state_q <= SEQ_RUN;
+        SEQ_RUN:   if (!group_busy && !walk_busy) state_q <= SEQ_IDLE;
+        default:   state_q <= SEQ_IDLE;
       endcase
     end
   end
 
-  // accumulator half, alternating take by take across commands and aborts
+  jm_seq_plan #(
+      .BUILD(BUILD)
+  ) u_plan (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (abort),
+      .start     (cmd_accept),
+      .cmd       (cmd_q),
+      .plan_valid(plan_valid),
+      .plan      (plan)
+  );
+
+  // group walk and operand prefetch
+  logic [1:0] a_take;
+  logic b_take;
+  logic group_push_valid;
+  logic group_push_ready;
+  jm_seq_group_t group_push;
+  logic group_valid;
+  logic group_pop;
+  jm_seq_group_t group_head;
+  logic fetch_valid;
+  logic fetch_ready;
+  jm_dma_desc_t fetch_desc;
+  logic fetch_last;
+
+  jm_seq_group u_group (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .stop         (stop),
+      .start        (run_start),
+      .cmd          (cmd_q),
+      .plan         (plan),
+      .busy         (group_busy),
+      .a_credit     (a_credit_q),
+      .b_credit     (b_credit_q),
+      .a_take       (a_take),
+      .b_take       (b_take),
+      .group_valid  (group_push_valid),
+      .group_ready  (group_push_ready),
+      .group        (group_push),
+      .request_valid(fetch_valid),
+      .request_ready(fetch_ready),
+      .request      (fetch_desc),
+      .request_last (fetch_last)
+  );
+
+  jm_fifo #(
+      .T    (jm_seq_group_t),
+      .DEPTH(SLOTS)
+  ) u_group_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (group_push_valid),
+      .in_ready (group_push_ready),
+      .in_data  (group_push),
+      .out_valid(group_valid),
+      .out_ready(group_pop),
+      .out_data (group_head),
+      .count    (group_count)
+  );
+
+  // pass walk
+  logic landed;
+  logic group_consume;
+  logic c_credit_take;
+  logic a_mark_valid;
+  logic [1:0] a_mark_count;
+  logic b_mark_valid;
+  logic [COUNT_W-1:0] mark;
+  logic tile_room;
+  logic tile_push;
+  jm_drain_t tile_drain;
+  jm_seq_track_t tile_track;
+
+  jm_seq_walk u_walk (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .abort              (abort),
+      .stop               (stop),
+      .start              (run_start),
+      .cmd                (cmd_q),
+      .plan               (plan),
+      .busy               (walk_busy),
+      .group_valid        (group_valid),
+      .group_ready        (group_pop),
+      .group              (group_head),
+      .group_landed       (landed),
+      .group_consume      (group_consume),
+      .c_credit_ok        (c_credit_q != '0),
+      .c_credit_take      (c_credit_take),
+      .seq_acc_take_valid (seq_acc_take_valid),
+      .seq_acc_take_half  (seq_acc_take_half),
+      .acc_seq_owned      (acc_seq_owned),
+      .seq_feed_pass_valid(seq_feed_pass_valid),
+      .seq_feed_pass_ready(seq_feed_pass_ready),
+      .seq_feed_pass      (seq_feed_pass),
+      .a_mark_valid       (a_mark_valid),
+      .a_mark_count       (a_mark_count),
+      .b_mark_valid       (b_mark_valid),
+      .mark               (mark),
+      .tile_room          (tile_room),
+      .tile_push          (tile_push),
+      .tile_drain         (tile_drain),
+      .tile_track         (tile_track)
+  );
+
+  // staging buffers of A and B come back once every row handed before them was launched
+  typedef struct packed {
+    logic [1:0] count;
+    logic [COUNT_W-1:0] mark;
+  } release_t;
+
+  logic [COUNT_W-1:0] rows_launched_q;
+  logic a_mark_head_valid;
+  release_t a_mark_head;
+  logic a_mark_release;
+  logic b_mark_head_valid;
+  logic [COUNT_W-1:0] b_mark_head;
+  logic b_mark_release;
+  logic [COUNT_W-1:0] a_mark_distance;
+  logic [COUNT_W-1:0] b_mark_distance;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_q <= 1'b0;
-      tile_half_q <= 1'b0;
-    end else if (take_fire) begin
-      half_q <= !half_q;
-      tile_half_q <= half_q;
+      rows_launched_q <= '0;
+    end else if (abort) begin
+      rows_launched_q <= '0;
+    end else if (feed_seq_row_launch) begin
+      rows_launched_q <= rows_launched_q + COUNT_W'(1);
+    end
+  end
+
+  jm_fifo #(
+      .T    (release_t),
+      .DEPTH(SLOTS)
+  ) u_a_mark_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (a_mark_valid),
+      .in_ready (a_mark_room),
+      .in_data  ('{count: a_mark_count, mark: mark}),
+      .out_valid(a_mark_head_valid),
+      .out_ready(a_mark_release),
+      .out_data (a_mark_head),
+      .count    (a_mark_level)
+  );
+
+  jm_fifo #(
+      .T    (logic [COUNT_W-1:0]),
+      .DEPTH(SLOTS)
+  ) u_b_mark_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (b_mark_valid),
+      .in_ready (b_mark_room),
+      .in_data  (mark),
+      .out_valid(b_mark_head_valid),
+      .out_ready(b_mark_release),
+      .out_data (b_mark_head),
+      .count    (b_mark_level)
+  );
+
+  assign a_mark_distance = rows_launched_q - a_mark_head.mark;
+  assign b_mark_distance = rows_launched_q - b_mark_head;
+  assign a_mark_release  = a_mark_head_valid && !a_mark_distance[COUNT_W-1] && !abort;
+  assign b_mark_release  = b_mark_head_valid && !b_mark_distance[COUNT_W-1] && !abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_credit_q <= 2'(SLOTS);
+      b_credit_q <= 2'(SLOTS);
+    end else if (abort) begin
+      a_credit_q <= 2'(SLOTS);
+      b_credit_q <= 2'(SLOTS);
+    end else begin
+      a_credit_q <= a_credit_q - a_take + (a_mark_release ? a_mark_head.count : 2'd0);
+      b_credit_q <= b_credit_q - 2'(b_take) + 2'(b_mark_release);
+    end
+  end
+
+  // DMA queue, C stores ahead of prefetch
+  logic store_valid;
+  logic store_pop;
+  jm_seq_store_t store_head;
+  logic request_room;
+  logic request_push;
+  jm_seq_request_t request_in;
+  logic request_valid;
+  jm_seq_request_t request_head;
+  logic dma_done;
+  logic store_done;
+
+  // a descriptor on offer keeps its source until taken
+  logic offer_hold_q;
+  logic offer_store_q;
+  logic pick_store;
+
+  assign pick_store = offer_hold_q ? offer_store_q : store_valid;
+  assign seq_dma_desc_valid = (pick_store ? store_valid : fetch_valid) && request_room && !abort;
+  assign request_push = seq_dma_desc_valid && seq_dma_desc_ready;
+  assign store_pop = request_push && pick_store;
+  assign fetch_ready = request_room && seq_dma_desc_ready && !pick_store && !abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_hold_q  <= 1'b0;
+      offer_store_q <= 1'b0;
+    end else begin
+      offer_hold_q  <= seq_dma_desc_valid && !seq_dma_desc_ready;
+      offer_store_q <= pick_store;
+    end
+  end
+
+  always_comb begin
+    seq_dma_desc = fetch_desc;
+    request_in = '0;
+    request_in.group_last = fetch_last;
+    if (pick_store) begin
+      seq_dma_desc = '0;
+      seq_dma_desc.job = store_head.job;
+      seq_dma_desc.store = 1'b1;
+      seq_dma_desc.mem_addr = store_head.mem_addr;
+      seq_dma_desc.spad_addr = store_head.spad_addr;
+      seq_dma_desc.row_bytes = store_head.row_bytes;
+      seq_dma_desc.count1 = 16'(store_head.rows);
+      seq_dma_desc.count2 = 16'd1;
+      seq_dma_desc.mem_stride1 = 32'(store_head.mem_stride);
+      seq_dma_desc.spad_stride1 = store_head.spad_stride;
+      request_in.store = 1'b1;
+      request_in.group_last = 1'b0;
+      request_in.cmd_last = store_head.cmd_last;
+    end
+  end
+
+  jm_fifo #(
+      .T    (jm_seq_request_t),
+      .DEPTH(REQUEST_DEPTH)
+  ) u_request_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (request_push),
+      .in_ready (request_room),
+      .in_data  (request_in),
+      .out_valid(request_valid),
+      .out_ready(dma_done),
+      .out_data (request_head),
+      .count    (request_count)
+  );
+
+  assign dma_done   = dma_seq_done_valid && request_valid && !abort;
+  assign store_done = dma_done && request_head.store && !dma_seq_done.error;
+
+  // landed groups against groups started by the walk
+  logic [2:0] landed_q;
+  logic [2:0] consumed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q   <= '0;
+      consumed_q <= '0;
+    end else if (abort) begin
+      landed_q   <= '0;
+      consumed_q <= '0;
+    end else begin
+      if (dma_done && !request_head.store && request_head.group_last && !dma_seq_done.error) begin
+        landed_q <= landed_q + 3'd1;
+      end
+      if (group_consume) begin
+        consumed_q <= consumed_q + 3'd1;
+      end
+    end
+  end
+
+  assign landed = (landed_q != consumed_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_credit_q <= 2'(SLOTS);
+    end else if (abort) begin
+      c_credit_q <= 2'(SLOTS);
+    end else begin
+      c_credit_q <= c_credit_q - 2'(c_credit_take) + 2'(store_done);
     end
   end
 
   // drain queue, forked to the accumulator and the post-processor
+  logic drain_push_ready;
+  logic drain_valid;
+  logic drain_pop;
+  jm_drain_t drain_head;
+  logic drain_acc_sent_q;
+  logic drain_vpu_sent_q;
+  logic drain_acc_fire;
+  logic drain_vpu_fire;
+  logic track_push_ready;
+  logic track_valid;
+  jm_seq_track_t track_head;
+  logic track_pop;
+
+  assign tile_room = drain_push_ready && track_push_ready;
+
   jm_fifo #(
       .T    (jm_drain_t),
       .DEPTH(DRAIN_DEPTH)
   ) u_drain_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (cmd_eng_abort),
-      .in_valid (pass_fire && pass_last),
+      .flush    (abort),
+      .in_valid (tile_push),
       .in_ready (drain_push_ready),
-      .in_data  (drain_cur),
+      .in_data  (tile_drain),
       .out_valid(drain_valid),
       .out_ready(drain_pop),
       .out_data (drain_head),
       .count    (drain_count)
   );
 
-  assign seq_acc_drain_valid = drain_valid && !drain_acc_sent_q && !cmd_eng_abort;
-  assign seq_vpu_drain_valid = drain_valid && !drain_vpu_sent_q && !cmd_eng_abort;
+  assign seq_acc_drain_valid = drain_valid && !drain_acc_sent_q && !abort;
+  assign seq_vpu_drain_valid = drain_valid && !drain_vpu_sent_q && !abort;
   assign seq_acc_drain = drain_head;
   assign seq_vpu_drain = drain_head;
   assign drain_acc_fire = seq_acc_drain_valid && seq_acc_drain_ready;
   assign drain_vpu_fire = seq_vpu_drain_valid && seq_vpu_drain_ready;
-  assign drain_pop = drain_valid && !cmd_eng_abort
+  assign drain_pop = drain_valid && !abort
       && (drain_acc_sent_q || drain_acc_fire) && (drain_vpu_sent_q || drain_vpu_fire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_acc_sent_q <= 1'b0;
       drain_vpu_sent_q <= 1'b0;
-    end else if (cmd_eng_abort || drain_pop) begin
+    end else if (abort || drain_pop) begin
       drain_acc_sent_q <= 1'b0;
       drain_vpu_sent_q <= 1'b0;
     end else begin
@@ -398,57 +474,130 @@ module jm_seq
   end
 
   // tiles waiting for their post-processor done
-  assign track_cur.job = cmd_q.job;
-  assign track_cur.cmd_last = tile_m_last && tile_n_last;
-
   jm_fifo #(
-      .T    (track_t),
+      .T    (jm_seq_track_t),
       .DEPTH(TRACK_DEPTH)
   ) u_track_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (cmd_eng_abort),
-      .in_valid (pass_fire && pass_last),
+      .flush    (abort),
+      .in_valid (tile_push),
       .in_ready (track_push_ready),
-      .in_data  (track_cur),
+      .in_data  (tile_track),
       .out_valid(track_valid),
-      .out_ready(vpu_seq_done_valid && !cmd_eng_abort),
+      .out_ready(track_pop),
       .out_data (track_head),
       .count    (track_count)
   );
 
-  // command done
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid_q <= 1'b0;
-      done_job_q   <= '0;
-    end else begin
-      done_valid_q <= vpu_seq_done_valid && track_valid && track_head.cmd_last && !cmd_eng_abort;
-      if (vpu_seq_done_valid && track_valid) begin
-        done_job_q <= track_head.job;
-      end
+  assign track_pop = vpu_seq_done_valid && track_valid && !abort;
+
+  // C stores, at most one per C buffer
+  jm_fifo #(
+      .T    (jm_seq_store_t),
+      .DEPTH(SLOTS)
+  ) u_store_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (track_pop && track_head.c_mem),
+      .in_ready (store_room),
+      .in_data  (track_head.store),
+      .out_valid(store_valid),
+      .out_ready(store_pop),
+      .out_data (store_head),
+      .count    (store_count)
+  );
+
+  // command done, the first error of a job ends it and later reports of that job are dropped
+  logic err_valid_q;
+  jm_job_t err_job_q;
+  logic tile_done_push;
+  logic dma_done_push;
+  jm_done_t tile_done;
+  jm_done_t dma_done_record;
+  logic tile_done_valid;
+  jm_done_t tile_done_head;
+  logic dma_done_valid;
+  jm_done_t dma_done_head;
+
+  always_comb begin
+    tile_done = '0;
+    tile_done.job = track_head.job;
+    tile_done.cause = CAUSE_NONE;
+    dma_done_record = dma_seq_done;
+    dma_done_record.job = dma_seq_done.job;
+    if (!dma_seq_done.error) begin
+      dma_done_record.cause = CAUSE_NONE;
+      dma_done_record.addr  = '0;
     end
   end
 
-  always_comb begin
-    seq_cmd_done = '0;
-    seq_cmd_done.job = done_job_q;
-    seq_cmd_done.cause = CAUSE_NONE;
+  assign tile_done_push = track_pop && !track_head.c_mem && track_head.cmd_last
+      && !(err_valid_q && (track_head.job == err_job_q));
+  assign dma_done_push = dma_done && (dma_seq_done.error || (request_head.store
+      && request_head.cmd_last)) && !(err_valid_q && (dma_seq_done.job == err_job_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_job_q   <= '0;
+    end else if (abort) begin
+      err_valid_q <= 1'b0;
+    end else if (dma_done_push && dma_seq_done.error) begin
+      err_valid_q <= 1'b1;
+      err_job_q   <= dma_seq_done.job;
+    end
   end
-  assign seq_cmd_done_valid = done_valid_q && !cmd_eng_abort;
 
-  // operand prefetch queue, unused while operands sit in the scratchpad
-  assign seq_dma_desc_valid = 1'b0;
-  assign seq_dma_desc = '0;
+  assign stop = err_valid_q;
 
-  assign seq_cmd_idle = (walk_state_q == WALK_IDLE) && !drain_valid && !track_valid
-      && !done_valid_q && feed_seq_idle && acc_seq_idle && vpu_seq_idle;
+  jm_fifo #(
+      .T    (jm_done_t),
+      .DEPTH(DONE_DEPTH)
+  ) u_tile_done_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (tile_done_push),
+      .in_ready (tile_done_room),
+      .in_data  (tile_done),
+      .out_valid(tile_done_valid),
+      .out_ready(!abort && !dma_done_valid),
+      .out_data (tile_done_head),
+      .count    (tile_done_count)
+  );
 
-  // prefetch handshakes and the unbuilt descriptor fields are ignored for now
+  jm_fifo #(
+      .T    (jm_done_t),
+      .DEPTH(DONE_DEPTH)
+  ) u_dma_done_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (dma_done_push),
+      .in_ready (dma_done_room),
+      .in_data  (dma_done_record),
+      .out_valid(dma_done_valid),
+      .out_ready(!abort),
+      .out_data (dma_done_head),
+      .count    (dma_done_count)
+  );
+
+  assign seq_cmd_done_valid = (tile_done_valid || dma_done_valid) && !abort;
+  assign seq_cmd_done = dma_done_valid ? dma_done_head : tile_done_head;
+
+  assign seq_cmd_idle = (state_q == SEQ_IDLE) && !group_busy && !walk_busy && !group_valid
+      && !drain_valid && !track_valid && !store_valid && !request_valid && !tile_done_valid
+      && !dma_done_valid && (a_credit_q == 2'(SLOTS)) && (b_credit_q == 2'(SLOTS)) && feed_seq_idle
+      && acc_seq_idle
+      && vpu_seq_idle;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{seq_dma_desc_ready, dma_seq_done_valid, dma_seq_done, cmd_q, rows_cur,
-                           drain_count, track_count};
+  logic unused_levels;
+  assign unused_levels = ^{group_count, a_mark_level, b_mark_level, request_count, drain_count,
+                           track_count, store_count, tile_done_count, dma_done_count, a_mark_room,
+                           b_mark_room, store_room, tile_done_room, dma_done_room};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

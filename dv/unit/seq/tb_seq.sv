@@ -1,0 +1,740 @@
+module tb_seq
+  import jm_pkg::*;
+#(
+    parameter jm_build_e BUILD = JM_BUILD_SMALL
+);
+
+  typedef jm_cfg#(BUILD) cfg;
+  localparam int R = cfg::ROWS;
+  localparam int C = cfg::COLS;
+  localparam int SPAD = cfg::SPAD_BYTES;
+  localparam int LINE = cfg::LINE_BYTES;
+  localparam int TILE_MIN = (BUILD == JM_BUILD_SMALL) ? 32 : 64;
+  localparam int COMMANDS = 40;
+  localparam longint MEM_BASE = 64'h1000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // sequencer ports
+  logic cmd_seq_mm_valid;
+  logic cmd_seq_mm_ready;
+  jm_mm_desc_t cmd_seq_mm;
+  logic seq_cmd_done_valid;
+  jm_done_t seq_cmd_done;
+  logic cmd_eng_abort;
+  logic seq_cmd_idle;
+  logic seq_dma_desc_valid;
+  logic seq_dma_desc_ready;
+  jm_dma_desc_t seq_dma_desc;
+  logic dma_seq_done_valid;
+  jm_done_t dma_seq_done;
+  logic seq_feed_pass_valid;
+  logic seq_feed_pass_ready;
+  jm_pass_t seq_feed_pass;
+  logic feed_seq_idle;
+  logic feed_seq_row_launch;
+  logic seq_acc_take_valid;
+  logic seq_acc_take_half;
+  logic [ACC_HALVES-1:0] acc_seq_owned;
+  logic seq_acc_drain_valid;
+  logic seq_acc_drain_ready;
+  jm_drain_t seq_acc_drain;
+  logic acc_seq_idle;
+  logic seq_vpu_drain_valid;
+  logic seq_vpu_drain_ready;
+  jm_drain_t seq_vpu_drain;
+  logic vpu_seq_done_valid;
+  logic vpu_seq_idle;
+
+  jm_seq #(
+      .BUILD(BUILD)
+  ) u_seq (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cmd_seq_mm_valid   (cmd_seq_mm_valid),
+      .cmd_seq_mm_ready   (cmd_seq_mm_ready),
+      .cmd_seq_mm         (cmd_seq_mm),
+      .seq_cmd_done_valid (seq_cmd_done_valid),
+      .seq_cmd_done       (seq_cmd_done),
+      .cmd_eng_abort      (cmd_eng_abort),
+      .seq_cmd_idle       (seq_cmd_idle),
+      .seq_dma_desc_valid (seq_dma_desc_valid),
+      .seq_dma_desc_ready (seq_dma_desc_ready),
+      .seq_dma_desc       (seq_dma_desc),
+      .dma_seq_done_valid (dma_seq_done_valid),
+      .dma_seq_done       (dma_seq_done),
+      .seq_feed_pass_valid(seq_feed_pass_valid),
+      .seq_feed_pass_ready(seq_feed_pass_ready),
+      .seq_feed_pass      (seq_feed_pass),
+      .feed_seq_idle      (feed_seq_idle),
+      .feed_seq_row_launch(feed_seq_row_launch),
+      .seq_acc_take_valid (seq_acc_take_valid),
+      .seq_acc_take_half  (seq_acc_take_half),
+      .acc_seq_owned      (acc_seq_owned),
+      .seq_acc_drain_valid(seq_acc_drain_valid),
+      .seq_acc_drain_ready(seq_acc_drain_ready),
+      .seq_acc_drain      (seq_acc_drain),
+      .acc_seq_idle       (acc_seq_idle),
+      .seq_vpu_drain_valid(seq_vpu_drain_valid),
+      .seq_vpu_drain_ready(seq_vpu_drain_ready),
+      .seq_vpu_drain      (seq_vpu_drain),
+      .vpu_seq_done_valid (vpu_seq_done_valid),
+      .vpu_seq_idle       (vpu_seq_idle)
+  );
+
+  // memories, memory bytes not yet written read as a hash of the address
+  logic [7:0] spad[SPAD];
+  logic [7:0] mem[longint];
+
+  function automatic logic [7:0] mem_byte(longint addr);
+    if (mem.exists(addr)) return mem[addr];
+    return 8'((addr * 2654435761) >> 13);
+  endfunction
+
+  // expected tiles and passes
+  typedef struct {
+    int batch;
+    int m0;
+    int n0;
+    int k0;
+    int rows;
+    int k_valid;
+    int n_valid;
+    bit first;
+    bit last;
+  } pass_t;
+
+  typedef struct {
+    int batch;
+    int m0;
+    int n0;
+    int rows;
+    int n_valid;
+  } tile_t;
+
+  jm_mm_desc_t cur;
+  pass_t exp_passes[$];
+  tile_t exp_tiles[$];
+  pass_t live_passes[$];
+  jm_pass_t live_fields[$];
+  int errors = 0;
+  int cyc = 0;
+  int done_count = 0;
+  jm_done_t last_done;
+  int checked_rows = 0;
+  int stored_tiles = 0;
+  int requests = 0;
+  int resident_commands = 0;
+  int error_commands = 0;
+  int abort_commands = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cyc, text);
+  endfunction
+
+  function automatic int out_bytes(jm_out_fmt_e fmt);
+    return (fmt == OUT_INT32 || fmt == OUT_FP32) ? 4 : (fmt == OUT_BF16) ? 2 : 1;
+  endfunction
+
+  function automatic bit split_mode(jm_mm_desc_t mm);
+    return (BUILD == JM_BUILD_SMALL) && (mm.a_fmt == FMT_E4M3 || mm.a_fmt == FMT_E5M2);
+  endfunction
+
+  function automatic int k_pass(jm_mm_desc_t mm);
+    return split_mode(mm) ? 2 * R : R;
+  endfunction
+
+  function automatic int n_tile(jm_mm_desc_t mm);
+    return split_mode(mm) ? C / 2 : C;
+  endfunction
+
+  function automatic int at_least_line(int bytes);
+    return bytes > LINE ? bytes : LINE;
+  endfunction
+
+  // staging need of the specification at tile t and group g passes
+  function automatic longint need(jm_mm_desc_t mm, int t, int g);
+    longint total = 0;
+    int kg = g * k_pass(mm);
+    if (mm.a_mem) total += mm.a_trans ? kg * at_least_line(t) : t * at_least_line(kg);
+    if (mm.b_mem) total += mm.b_trans ? n_tile(mm) * at_least_line(kg) : kg * at_least_line(n_tile(mm));
+    if (mm.c_mem) total += t * at_least_line(n_tile(mm) * out_bytes(mm.out.out_fmt));
+    return 2 * total;
+  endfunction
+
+  // A stays resident at the largest tile height where all of it fits beside B and C
+  function automatic int resident_rows(jm_mm_desc_t mm);
+    longint whole;
+    int m_pow = 1;
+    int pick = 0;
+    if (!mm.a_mem || mm.a_trans) return 0;
+    whole = longint'(mm.m) * ((int'(mm.k) + LINE - 1) / LINE * LINE);
+    while (m_pow < int'(mm.m)) m_pow *= 2;
+    mm.a_mem = 0;
+    for (int c = TILE_MIN; c <= ACC_HALF_ROWS; c *= 2)
+      if (whole + need(mm, c, 1) <= longint'(mm.staging_bytes) && (c == TILE_MIN || c <= m_pow))
+        pick = c;
+    return pick;
+  endfunction
+
+  // B held for a whole N tile, only needed here beside a resident A
+  function automatic bit b_panel(jm_mm_desc_t mm, int t);
+    longint whole = longint'(mm.m) * ((int'(mm.k) + LINE - 1) / LINE * LINE);
+    longint panel = mm.b_trans ? longint'(n_tile(mm)) * ((int'(mm.k) + LINE - 1) / LINE * LINE)
+                               : longint'(mm.k) * at_least_line(n_tile(mm));
+    longint c_bytes = mm.c_mem ? 2 * t * at_least_line(n_tile(mm) * out_bytes(mm.out.out_fmt)) : 0;
+    return mm.b_mem && whole + c_bytes + 2 * panel <= longint'(mm.staging_bytes);
+  endfunction
+
+  function automatic int tile_rows(jm_mm_desc_t mm);
+    int t = TILE_MIN;
+    int m_pow = 1;
+    if (!(mm.a_mem || mm.b_mem || mm.c_mem)) return ACC_HALF_ROWS;
+    if (resident_rows(mm) != 0) return resident_rows(mm);
+    while (m_pow < int'(mm.m)) m_pow *= 2;
+    for (int c = TILE_MIN; c <= ACC_HALF_ROWS; c *= 2) begin
+      if (need(mm, c, 1) <= longint'(mm.staging_bytes) && c <= m_pow) t = c;
+    end
+    return t;
+  endfunction
+
+  function automatic longint a_source(jm_mm_desc_t mm, int batch, int m, int k);
+    longint base = longint'(mm.a_addr) + longint'(batch) * longint'(mm.a_batch_stride);
+    return mm.a_trans ? base + longint'(k) * mm.a_stride + m : base + longint'(m) * mm.a_stride + k;
+  endfunction
+
+  function automatic longint b_source(jm_mm_desc_t mm, int batch, int k, int n);
+    longint base = longint'(mm.b_addr) + longint'(batch) * longint'(mm.b_batch_stride);
+    return mm.b_trans ? base + longint'(n) * mm.b_stride + k : base + longint'(k) * mm.b_stride + n;
+  endfunction
+
+  function automatic longint c_place(jm_mm_desc_t mm, int batch, int m, int n);
+    return longint'(mm.c_addr) + longint'(batch) * longint'(mm.c_batch_stride) +
+        longint'(m) * mm.c_stride + longint'(n) * out_bytes(mm.out.out_fmt);
+  endfunction
+
+  function automatic logic [7:0] operand(bit in_memory, longint addr);
+    return in_memory ? mem_byte(addr) : spad[int'(addr) % SPAD];
+  endfunction
+
+  function automatic logic [7:0] c_pattern(int batch, int m, int n, int byte_index);
+    return 8'(batch * 71 + m * 13 + n * 5 + byte_index * 3 + 1);
+  endfunction
+
+  // reference loop nest
+  function automatic void expect_command(jm_mm_desc_t mm);
+    int t_all = tile_rows(mm);
+    bit hold = resident_rows(mm) != 0;
+    bit last_short = hold && (!mm.b_mem || b_panel(mm, t_all));
+    int kp = k_pass(mm);
+    int nt = n_tile(mm);
+    if (hold) resident_commands++;
+    for (int b = 0; b < int'(mm.batch); b++) begin
+      for (int n0 = 0; n0 < int'(mm.n); n0 += nt) begin
+        int t;
+        t = ((hold && n0 == 0) || (last_short && n0 + nt >= int'(mm.n))) ? TILE_MIN : t_all;
+        for (int m0 = 0; m0 < int'(mm.m); m0 += t) begin
+          tile_t tile;
+          tile.batch = b;
+          tile.m0 = m0;
+          tile.n0 = n0;
+          tile.rows = (int'(mm.m) - m0 < t) ? int'(mm.m) - m0 : t;
+          tile.n_valid = (int'(mm.n) - n0 < nt) ? int'(mm.n) - n0 : nt;
+          exp_tiles.push_back(tile);
+          for (int k0 = 0; k0 < int'(mm.k); k0 += kp) begin
+            pass_t pass;
+            pass.batch = b;
+            pass.m0 = m0;
+            pass.n0 = n0;
+            pass.k0 = k0;
+            pass.rows = tile.rows;
+            pass.n_valid = tile.n_valid;
+            pass.k_valid = (int'(mm.k) - k0 < kp) ? int'(mm.k) - k0 : kp;
+            pass.first = (k0 == 0);
+            pass.last = (k0 + kp >= int'(mm.k));
+            exp_passes.push_back(pass);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // pass acceptance against the reference order
+  always @(posedge clk) begin
+    if (rst_n && !cmd_eng_abort && seq_feed_pass_valid && seq_feed_pass_ready) begin
+      if (exp_passes.size() == 0) begin
+        fail("pass with none expected");
+      end else begin
+        pass_t want;
+        want = exp_passes.pop_front();
+        if (int'(seq_feed_pass.rows) != want.rows || int'(seq_feed_pass.k_valid) != want.k_valid
+            || int'(seq_feed_pass.n_valid) != want.n_valid || seq_feed_pass.first != want.first
+            || seq_feed_pass.last != want.last)
+          fail($sformatf("pass b%0d m0 %0d n0 %0d k0 %0d: rows %0d k_valid %0d n_valid %0d",
+                         want.batch, want.m0, want.n0, want.k0, seq_feed_pass.rows,
+                         seq_feed_pass.k_valid, seq_feed_pass.n_valid));
+        live_passes.push_back(want);
+        live_fields.push_back(seq_feed_pass);
+      end
+    end
+  end
+
+  // feeder stub, reads the operands of a row when it launches it
+  int launch_row = 0;
+  logic feed_random;
+  logic acc_random;
+  logic dma_random;
+  always @(posedge clk) begin
+    feed_random <= perf || $urandom_range(0, 3) != 0;
+    acc_random <= perf || $urandom_range(0, 2) != 0;
+    dma_random <= perf || $urandom_range(0, 3) != 0;
+  end
+  assign seq_feed_pass_ready = (live_passes.size() < 4) && feed_random;
+  assign feed_seq_idle = (live_passes.size() == 0);
+
+  task automatic check_row(pass_t want, jm_pass_t got, int m);
+    for (int k = 0; k < want.k_valid; k++) begin
+      int addr = got.a_trans ? int'(got.a_addr) + k * int'(got.a_stride) + m
+                             : int'(got.a_addr) + m * int'(got.a_stride) + k;
+      logic [7:0] ref_byte = operand(cur.a_mem, a_source(cur, want.batch, want.m0 + m,
+                                                         want.k0 + k));
+      if (spad[addr % SPAD] != ref_byte)
+        fail($sformatf("A b%0d m %0d k %0d read %02x, expected %02x", want.batch, want.m0 + m,
+                       want.k0 + k, spad[addr % SPAD], ref_byte));
+    end
+    if (m == 0) begin
+      for (int k = 0; k < want.k_valid; k++) begin
+        for (int n = 0; n < want.n_valid; n++) begin
+          int addr = got.b_trans ? int'(got.b_addr) + n * int'(got.b_stride) + k
+                                 : int'(got.b_addr) + k * int'(got.b_stride) + n;
+          logic [7:0] ref_byte = operand(cur.b_mem, b_source(cur, want.batch, want.k0 + k,
+                                                             want.n0 + n));
+          if (spad[addr % SPAD] != ref_byte)
+            fail($sformatf("B b%0d k %0d n %0d read %02x, expected %02x", want.batch,
+                           want.k0 + k, want.n0 + n, spad[addr % SPAD], ref_byte));
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    feed_seq_row_launch <= 1'b0;
+    if (cmd_eng_abort) begin
+      live_passes.delete();
+      live_fields.delete();
+      launch_row = 0;
+    end else if (live_passes.size() != 0 && (perf || $urandom_range(0, 4) != 0)) begin
+      check_row(live_passes[0], live_fields[0], launch_row);
+      checked_rows++;
+      feed_seq_row_launch <= 1'b1;
+      launch_row++;
+      if (launch_row == live_passes[0].rows) begin
+        void'(live_passes.pop_front());
+        void'(live_fields.pop_front());
+        launch_row = 0;
+      end
+    end
+  end
+
+  // timing stubs of the rate run: a drain takes rows x C / L cycles, a DMA request takes the
+  // latency and then its bytes at the bus width, or less when its rows are short bursts
+  bit perf = 0;
+  int latency = 200;
+  longint acc_busy_until = 0;
+  longint acc_release[ACC_HALVES];
+  longint read_free = 0;
+  longint write_free = 0;
+  longint last_due = 0;
+  longint dma_due[$];
+
+  function automatic int drain_cycles(jm_drain_t drain);
+    return int'(drain.rows) * C / cfg::LANES;
+  endfunction
+
+  function automatic longint request_due(jm_dma_desc_t desc);
+    longint bytes = longint'(desc.count1) * longint'(desc.row_bytes);
+    longint burst = (desc.row_bytes > 1024) ? 1024 : longint'(desc.row_bytes);
+    longint rate_milli = (64 * burst * 1000) / latency;
+    longint start;
+    longint finish;
+    if (rate_milli > cfg::AXI_STRB_W * 1000) rate_milli = cfg::AXI_STRB_W * 1000;
+    if (desc.store) begin
+      start = (write_free > cyc) ? write_free : cyc;
+      finish = start + (bytes * 1000 + rate_milli - 1) / rate_milli;
+      write_free = finish;
+      finish += latency;
+    end else begin
+      start = (read_free > cyc + latency) ? read_free : cyc + latency;
+      finish = start + (bytes * 1000 + rate_milli - 1) / rate_milli;
+      read_free = finish;
+    end
+    if (finish < last_due) finish = last_due;
+    last_due = finish;
+    return finish;
+  endfunction
+
+  // accumulator stub, a half stays owned from its take to its drain
+  assign seq_acc_drain_ready = acc_random;
+  assign acc_seq_idle = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_seq_owned <= '0;
+    end else if (cmd_eng_abort) begin
+      acc_seq_owned <= '0;
+    end else begin
+      if (seq_acc_take_valid) acc_seq_owned[seq_acc_take_half] <= 1'b1;
+      if (seq_acc_drain_valid && seq_acc_drain_ready && !perf)
+        acc_seq_owned[seq_acc_drain.half] <= 1'b0;
+      if (seq_acc_drain_valid && seq_acc_drain_ready && perf) begin
+        acc_busy_until = (acc_busy_until > cyc ? acc_busy_until : cyc) + drain_cycles(seq_acc_drain);
+        acc_release[seq_acc_drain.half] = acc_busy_until;
+      end
+      for (int h = 0; h < ACC_HALVES; h++)
+        if (perf && acc_seq_owned[h] && acc_release[h] != 0 && cyc >= acc_release[h]) begin
+          acc_seq_owned[h] <= 1'b0;
+          acc_release[h] = 0;
+        end
+    end
+  end
+
+  // post-processor stub, writes a pattern of C for each drained tile
+  jm_drain_t vpu_queue[$];
+  tile_t vpu_tiles[$];
+  int vpu_wait = 0;
+  assign seq_vpu_drain_ready = (vpu_queue.size() < 2);
+  assign vpu_seq_idle = (vpu_queue.size() == 0);
+
+  always @(posedge clk) begin
+    vpu_seq_done_valid <= 1'b0;
+    if (cmd_eng_abort) begin
+      vpu_queue.delete();
+      vpu_tiles.delete();
+    end else begin
+      if (seq_vpu_drain_valid && seq_vpu_drain_ready) begin
+        if (exp_tiles.size() == 0) begin
+          fail("drain with no tile expected");
+        end else begin
+          tile_t tile;
+          tile = exp_tiles.pop_front();
+          if (int'(seq_vpu_drain.rows) != tile.rows || int'(seq_vpu_drain.n_valid) != tile.n_valid
+              || int'(seq_vpu_drain.n0) != tile.n0)
+            fail($sformatf("drain rows %0d n_valid %0d n0 %0d, expected %0d %0d %0d",
+                           seq_vpu_drain.rows, seq_vpu_drain.n_valid, seq_vpu_drain.n0,
+                           tile.rows, tile.n_valid, tile.n0));
+          vpu_queue.push_back(seq_vpu_drain);
+          vpu_tiles.push_back(tile);
+        end
+      end
+      if (vpu_queue.size() != 0) begin
+        if (vpu_wait == 0) begin
+          jm_drain_t drain;
+          tile_t tile;
+          int ob;
+          drain = vpu_queue.pop_front();
+          tile = vpu_tiles.pop_front();
+          ob = out_bytes(drain.out.out_fmt);
+          for (int r = 0; r < tile.rows; r++)
+            for (int n = 0; n < tile.n_valid; n++)
+              for (int j = 0; j < ob; j++)
+                spad[(int'(drain.c_addr) + r * int'(drain.c_stride) + n * ob + j) % SPAD] =
+                    c_pattern(tile.batch, tile.m0 + r, tile.n0 + n, j);
+          vpu_seq_done_valid <= 1'b1;
+          vpu_wait = perf ? drain_cycles(drain) + 20 : $urandom_range(2, 40);
+        end else begin
+          vpu_wait--;
+        end
+      end
+    end
+  end
+
+  // DMA stub, in order, with one injected error response when asked
+  jm_dma_desc_t dma_queue[$];
+  int dma_wait = 0;
+  int error_at = -1;
+  jm_dma_desc_t error_desc;
+  assign seq_dma_desc_ready = cmd_eng_abort || (dma_queue.size() < 6 && dma_random);
+
+  always @(posedge clk) begin
+    dma_seq_done_valid <= 1'b0;
+    dma_seq_done <= '0;
+    if (cmd_eng_abort) begin
+      dma_queue.delete();
+      dma_due.delete();
+    end else begin
+      if (seq_dma_desc_valid && seq_dma_desc_ready) begin
+        dma_queue.push_back(seq_dma_desc);
+        if (perf) dma_due.push_back(request_due(seq_dma_desc));
+      end
+      if (dma_queue.size() != 0) begin
+        if (perf ? (cyc >= dma_due[0]) : (dma_wait == 0)) begin
+          jm_dma_desc_t desc;
+          desc = dma_queue.pop_front();
+          if (perf) void'(dma_due.pop_front());
+          dma_seq_done_valid <= 1'b1;
+          dma_seq_done.job <= desc.job;
+          if (requests == error_at) begin
+            error_desc = desc;
+            dma_seq_done.error <= 1'b1;
+            dma_seq_done.cause <= desc.store ? CAUSE_WRITE_SLVERR : CAUSE_READ_DECERR;
+            dma_seq_done.addr <= desc.mem_addr;
+          end else begin
+            for (int r = 0; r < int'(desc.count1); r++) begin
+              for (int j = 0; j < int'(desc.row_bytes); j++) begin
+                longint m;
+                int s;
+                m = longint'(desc.mem_addr) + longint'(r) * desc.mem_stride1 + j;
+                s = (int'(desc.spad_addr) + r * int'(desc.spad_stride1) + j) % SPAD;
+                if (desc.store) mem[m] = spad[s];
+                else spad[s] = mem_byte(m);
+              end
+            end
+          end
+          requests++;
+          dma_wait = $urandom_range(0, 30);
+        end else begin
+          dma_wait--;
+        end
+      end
+    end
+  end
+
+  // done of a command
+  always @(posedge clk) begin
+    if (rst_n && seq_cmd_done_valid) begin
+      done_count++;
+      last_done = seq_cmd_done;
+    end
+  end
+
+  always @(posedge clk) cyc++;
+
+  // command placement
+  function automatic jm_mm_desc_t random_command(int index);
+    jm_mm_desc_t mm = '0;
+    int spad_next = 0;
+    int kind = $urandom_range(0, 3);
+    mm.job.slot = 16'(index);
+    mm.a_fmt = (kind == 0) ? FMT_E4M3 : FMT_INT8;
+    mm.b_fmt = (kind == 0) ? FMT_E5M2 : FMT_UINT8;
+    mm.out.out_fmt = (kind == 0) ? OUT_FP32 : (kind == 1) ? OUT_INT8 : OUT_INT32;
+    {mm.c_mem, mm.b_mem, mm.a_mem} = 3'($urandom_range(0, 7));
+    mm.a_trans = $urandom_range(0, 3) == 0;
+    mm.b_trans = $urandom_range(0, 3) == 0;
+    mm.m = 17'($urandom_range(1, 3 * TILE_MIN + 5));
+    mm.n = 17'($urandom_range(1, 2 * C + 3));
+    mm.k = 17'($urandom_range(1, 6 * R + 7));
+    mm.batch = 17'($urandom_range(1, 3));
+    mm.staging_base = SPAD_ADDR_W'(SPAD - SPAD / 8);
+    mm.staging_bytes = (SPAD_ADDR_W + 1)'(($urandom_range(0, 1) == 0) ? SPAD / 8 :
+        need(mm, TILE_MIN, 1));
+    begin
+      int a_rows = mm.a_trans ? int'(mm.k) : int'(mm.m);
+      int a_len = mm.a_trans ? int'(mm.m) : int'(mm.k);
+      int b_rows = mm.b_trans ? int'(mm.n) : int'(mm.k);
+      int b_len = mm.b_trans ? int'(mm.k) : int'(mm.n);
+      int c_len = int'(mm.n) * out_bytes(mm.out.out_fmt);
+      int stride;
+      int one;
+      stride = mm.a_mem ? a_len + $urandom_range(0, 9) : (a_len + LINE - 1) / LINE * LINE;
+      one = (a_rows * stride + 63) / 64 * 64;
+      mm.a_stride = 24'(stride);
+      mm.a_batch_stride = 30'(one);
+      if (mm.a_mem) mm.a_addr = 48'(MEM_BASE + $urandom_range(0, 4095));
+      else begin
+        mm.a_addr = 48'(spad_next);
+        spad_next += one * int'(mm.batch);
+      end
+      stride = mm.b_mem ? b_len + $urandom_range(0, 9) : (b_len + LINE - 1) / LINE * LINE;
+      one = (b_rows * stride + 63) / 64 * 64;
+      mm.b_stride = 24'(stride);
+      mm.b_batch_stride = 30'(one);
+      if (mm.b_mem) mm.b_addr = 48'(MEM_BASE + 64'h100_0000 + $urandom_range(0, 4095));
+      else begin
+        mm.b_addr = 48'(spad_next);
+        spad_next += one * int'(mm.batch);
+      end
+      stride = mm.c_mem ? c_len + $urandom_range(0, 9) : (c_len + LINE - 1) / LINE * LINE;
+      one = (int'(mm.m) * stride + 63) / 64 * 64;
+      mm.c_stride = 24'(stride);
+      mm.c_batch_stride = 30'(one);
+      if (mm.c_mem) mm.c_addr = 48'(MEM_BASE + 64'h200_0000 + $urandom_range(0, 4095));
+      else mm.c_addr = 48'(spad_next);
+    end
+    return mm;
+  endfunction
+
+  task automatic check_c(jm_mm_desc_t mm);
+    int ob = out_bytes(mm.out.out_fmt);
+    for (int b = 0; b < int'(mm.batch); b++)
+      for (int m = 0; m < int'(mm.m); m++)
+        for (int n = 0; n < int'(mm.n); n++)
+          for (int j = 0; j < ob; j++) begin
+            longint addr = c_place(mm, b, m, n) + j;
+            logic [7:0] got = mm.c_mem ? mem_byte(addr) : spad[int'(addr) % SPAD];
+            if (got != c_pattern(b, m, n, j)) begin
+              fail($sformatf("C b%0d m %0d n %0d byte %0d is %02x, expected %02x", b, m, n, j, got,
+                             c_pattern(b, m, n, j)));
+              return;
+            end
+          end
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic abort_engine();
+    @(posedge clk);
+    cmd_eng_abort <= 1'b1;
+    wait_cycles(2);
+    while (!seq_cmd_idle) @(posedge clk);
+    cmd_eng_abort <= 1'b0;
+    @(posedge clk);
+    exp_passes.delete();
+    exp_tiles.delete();
+  endtask
+
+  // one command, ending in done, an injected error or an abort
+  task automatic run_command(int index, int ending);
+    int start_done = done_count;
+    int start_cycle = cyc;
+    cur = random_command(index);
+    for (int i = 0; i < SPAD - SPAD / 8; i++) spad[i] = 8'($urandom);
+    expect_command(cur);
+    requests = 0;
+    error_at = -1;
+    if (ending == 1 && (cur.a_mem || cur.b_mem || cur.c_mem)) error_at = $urandom_range(0, 3);
+    cmd_seq_mm <= cur;
+    cmd_seq_mm_valid <= 1'b1;
+    @(posedge clk);
+    while (!cmd_seq_mm_ready) @(posedge clk);
+    cmd_seq_mm_valid <= 1'b0;
+
+    if (ending == 2) begin
+      abort_commands++;
+      wait_cycles($urandom_range(5, 400));
+      abort_engine();
+      if (done_count > start_done + 1) fail("more than one done before the abort");
+      return;
+    end
+
+    while (done_count == start_done && cyc - start_cycle < 400000) @(posedge clk);
+    if (done_count == start_done) begin
+      fail($sformatf("command %0d never done", index));
+      abort_engine();
+      return;
+    end
+    if (error_at >= 0 && requests > error_at) begin
+      error_commands++;
+      if (!last_done.error || last_done.job.slot != 16'(index)) fail("error not reported");
+      else if (last_done.cause != (error_desc.store ? CAUSE_WRITE_SLVERR : CAUSE_READ_DECERR) ||
+               last_done.addr != error_desc.mem_addr)
+        fail($sformatf("error reported with cause %0d address %h", last_done.cause,
+                       last_done.addr));
+      wait_cycles($urandom_range(0, 20));
+      abort_engine();
+      return;
+    end
+    if (last_done.error || last_done.job.slot != 16'(index))
+      fail($sformatf("command %0d done with error %0d job %0d", index, last_done.error,
+                     last_done.job.slot));
+    wait_cycles(3);
+    if (done_count != start_done + 1) fail("more than one done");
+    while (!seq_cmd_idle) @(posedge clk);
+    if (exp_passes.size() != 0 || exp_tiles.size() != 0)
+      fail($sformatf("command %0d left %0d passes and %0d tiles", index, exp_passes.size(),
+                     exp_tiles.size()));
+    check_c(cur);
+    stored_tiles++;
+  endtask
+
+  // 512 x 512 x 512 INT8 from memory, cycles from accept to done against the array cycles
+  task automatic rate_run(bit c_in_memory, int staging_kib);
+    int start_cycle;
+    int start_done = done_count;
+    longint ideal = longint'(512) * 512 * 512 / (R * C);
+    if (!c_in_memory && 512 * 512 + staging_kib * 1024 > SPAD) begin
+      $display("[tb_seq] rate C in scratchpad staging %0d KiB: not run, C does not fit below it",
+               staging_kib);
+      return;
+    end
+    cur = '0;
+    cur.job.slot = 16'hFFF;
+    cur.a_fmt = FMT_INT8;
+    cur.b_fmt = FMT_INT8;
+    cur.out.out_fmt = c_in_memory ? OUT_INT32 : OUT_INT8;
+    cur.a_mem = 1'b1;
+    cur.b_mem = 1'b1;
+    cur.c_mem = c_in_memory;
+    cur.m = 17'd512;
+    cur.n = 17'd512;
+    cur.k = 17'd512;
+    cur.batch = 17'd1;
+    cur.a_addr = 48'(MEM_BASE);
+    cur.b_addr = 48'(MEM_BASE + 64'h100_0000);
+    cur.c_addr = c_in_memory ? 48'(MEM_BASE + 64'h200_0000) : 48'd0;
+    cur.a_stride = 24'd512;
+    cur.b_stride = 24'd512;
+    cur.c_stride = c_in_memory ? 24'd2048 : 24'd512;
+    cur.staging_bytes = (SPAD_ADDR_W + 1)'(staging_kib * 1024);
+    cur.staging_base = SPAD_ADDR_W'(SPAD - staging_kib * 1024);
+    expect_command(cur);
+    cmd_seq_mm <= cur;
+    cmd_seq_mm_valid <= 1'b1;
+    @(posedge clk);
+    while (!cmd_seq_mm_ready) @(posedge clk);
+    cmd_seq_mm_valid <= 1'b0;
+    start_cycle = cyc;
+    while (done_count == start_done && cyc - start_cycle < 2000000) @(posedge clk);
+    $display("[tb_seq] rate C %s staging %0d KiB: %0d cycles for %0d array cycles, %0.1f%%",
+             c_in_memory ? "in memory" : "in scratchpad", staging_kib, cyc - start_cycle, ideal,
+             100.0 * ideal / (cyc - start_cycle));
+    while (!seq_cmd_idle) @(posedge clk);
+    exp_passes.delete();
+    exp_tiles.delete();
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cmd_seq_mm_valid = 1'b0;
+    cmd_seq_mm = '0;
+    cmd_eng_abort = 1'b0;
+    feed_seq_row_launch = 1'b0;
+    vpu_seq_done_valid = 1'b0;
+    dma_seq_done_valid = 1'b0;
+    dma_seq_done = '0;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    if ($test$plusargs("rate")) begin
+      perf = 1;
+      void'($value$plusargs("latency=%d", latency));
+      rate_run(0, SPAD / 4096);
+      rate_run(0, SPAD / 2048);
+      rate_run(1, SPAD / 4096);
+      rate_run(1, SPAD / 2048);
+      rate_run(1, SPAD / 1024 - 1);
+      $display("[tb_seq] %0d errors", errors);
+      $finish;
+    end
+    for (int index = 0; index < COMMANDS; index++) begin
+      int ending;
+      ending = $urandom_range(0, 9);
+      run_command(index, (ending < 7) ? 0 : (ending < 9) ? 1 : 2);
+    end
+    $display("[tb_seq] %0d commands completed and checked, %0d ended by an error response, %0d aborted",
+             stored_tiles, error_commands, abort_commands);
+    $display("[tb_seq] %0d planned with A resident, %0d rows read, %0d errors", resident_commands,
+             checked_rows, errors);
+    if (errors == 0) $display("PASS tb_seq");
+    else $display("FAIL tb_seq");
+    $finish;
+  end
+
+endmodule

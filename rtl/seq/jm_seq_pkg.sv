@@ -1,0 +1,86 @@
+package jm_seq_pkg;
+  import jm_pkg::*;
+
+  localparam int unsigned DIM_W = 17;
+  localparam int unsigned LOG_W = 5;
+  localparam int unsigned COUNT_W = 24;
+
+  // group size that stands for the whole of K when neither A nor B is staged
+  localparam logic [LOG_W-1:0] GROUP_LOG2_WHOLE = LOG_W'(DIM_W);
+
+  typedef logic [SPAD_ADDR_W-1:0] spad_addr_t;
+  typedef logic [AXI_ADDR_W-1:0] mem_addr_t;
+  typedef logic [DIM_W-1:0] dim_t;
+  typedef logic [LOG_W-1:0] log_t;
+
+  // tile and buffer shape of one command
+  typedef struct packed {
+    log_t k_log2;
+    log_t n_log2;
+    log_t tile_log2;
+    log_t group_log2;
+    log_t c_log2;
+    log_t sub_log2;
+    logic resident;
+    logic b_panel;
+    logic [2:0] block_step;
+    logic [16:0] scale_stride;
+    spad_addr_t [1:0] a_slot;
+    spad_addr_t [1:0] b_slot;
+    spad_addr_t [1:0] c_slot;
+    spad_addr_t a_slot_stride;
+    spad_addr_t b_slot_stride;
+    spad_addr_t c_slot_stride;
+  } jm_seq_plan_t;
+
+  // one K group of one tile, from the group walk to the pass walk
+  typedef struct packed {
+    logic staged;
+    logic [1:0] a_release;
+    logic b_release;
+    logic tile_first;
+    logic tile_last;
+    logic cmd_last;
+    spad_addr_t a_addr;
+    logic [23:0] a_stride;
+    spad_addr_t b_addr;
+    logic [23:0] b_stride;
+    spad_addr_t a_scale_addr;
+    spad_addr_t b_scale_addr;
+    spad_addr_t c_addr;
+    mem_addr_t c_mem_addr;
+    logic [9:0] rows;
+    dim_t n_valid;
+    dim_t n0;
+    dim_t k_left;
+    dim_t k_len;
+  } jm_seq_group_t;
+
+  // store of one C tile from its staging buffer
+  typedef struct packed {
+    jm_job_t job;
+    logic cmd_last;
+    spad_addr_t spad_addr;
+    spad_addr_t spad_stride;
+    mem_addr_t mem_addr;
+    logic [23:0] mem_stride;
+    logic [SPAD_ADDR_W:0] row_bytes;
+    logic [9:0] rows;
+  } jm_seq_store_t;
+
+  // tile waiting for its post-processor done
+  typedef struct packed {
+    jm_job_t job;
+    logic cmd_last;
+    logic c_mem;
+    jm_seq_store_t store;
+  } jm_seq_track_t;
+
+  // kind of each descriptor in the sequencer's DMA queue
+  typedef struct packed {
+    logic store;
+    logic group_last;
+    logic cmd_last;
+  } jm_seq_request_t;
+
+endpackage
