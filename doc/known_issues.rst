@@ -13,11 +13,13 @@ Features not built
 
    * - Feature
      - State
-   * - Row-group C stores and shorter sub-tiles for the last tile (DR-10)
+   * - Row-group C stores, and shorter last tiles without a resident A
+       (DR-10)
      - Not built. A tile's C is stored from its staging buffer once the
-       post-processor has drained the whole tile, and the last tile runs
-       at the full tile height, so its drain and store follow the last
-       pass instead of overlapping it.
+       post-processor has drained the whole tile. Only a matmul with a
+       resident A runs its last N tile in tiles of T_MIN rows, so in every
+       other matmul the last drain and store follow the last pass instead
+       of overlapping it.
    * - make coverage, formal, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
@@ -371,17 +373,21 @@ Verification
        the large build has (64 K values for FP8, 128 for E2M1). On the
        small build, where CI runs ``gemm_fp_dr15``, a pass of K = 32 holds
        one block, so the test there checks results only.
-   * - ``abort_every_engine``
-     - Fails on the small build and is listed in
-       ``dv/tests/known_failures.txt``. Its abort case needs loads and
-       stores in flight beside a matmul's operand reads and C writes, which
-       does not happen while one load, store or matmul runs at a time.
+   * - DR-9 at the top level
+     - The top level cannot make the scratchpad refuse feeder requests.
+       ``dr9_trans_contention`` runs transposed GEMMs beside concurrent
+       loads and post-processes instead, and the share of refused feeder
+       requests in it is not known. The 30% to 80% refusal case is run by
+       ``make test-feed`` only.
    * - Matmuls with operands in memory, batches or transposes on the large
        build
      - The top-level tests that run them (``mm_placements``, ``mm_batch``,
        ``mm_trans_*``, ``mm_mem_slow_memory``, ``mm_dr7_u8_mem``,
+       ``mm_staging_edges``, ``mm_staging_trans_edges``,
        ``err_mm_prefetch``, ``err_mm_c_store`` and others) were run on the
-       small build only. ``make test-seq`` runs the sequencer on both
+       small build only. The large-build staging sizes of the staging tests
+       were worked by hand and agree with the model, but not yet with the
+       design. ``make test-seq`` runs the sequencer on both
        builds against stand-ins.
    * - Concurrent dispatch on the large build
      - ``conc_load_matmul_overlap``, ``dma_load_stream_rate``,
@@ -418,13 +424,13 @@ Targets
        not the target, gives 87.2%, because its drain of four-byte
        results bounds the tiles.
    * - 80% with operands from memory at 200-cycle latency, both builds
-     - Not measured on the design. ``make seq-rate`` estimates the large
-       build against timing stand-ins (doc/units/seq.rst): 90.5% with C in
-       the scratchpad and 86.0% with C in memory when the staging region
-       is half the scratchpad, 83.7% with C in memory and a 1,023 KiB
-       region, and 49% with a quarter, where A cannot stay resident. The
-       small build cannot hold A resident beside the B and C buffers for
-       this GEMM, so it streams A once per N tile.
+     - Not measured on the design here. ``make seq-rate`` estimates the
+       sequencer's schedule against timing stand-ins (doc/units/seq.rst):
+       on the large build 85.3% with A, B and C in memory and a 1,023 KiB
+       staging region, 90.1% with C in the scratchpad and 512 KiB, and 49%
+       with 256 KiB, where A cannot stay resident. On the small build it
+       estimates 88.1% with a 255 KiB region and 57% to 60% with 64 or
+       128 KiB.
    * - 90% on a reduced 256 x 128 x 256 INT8 GEMM with INT32 C, small
        build (not the target)
      - 96.3% (ACTIVE 32,768 in 34,016 cycles of the matmul alone),
