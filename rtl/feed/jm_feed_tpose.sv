@@ -34,7 +34,7 @@ module jm_feed_tpose
   typedef logic [NIBBLES-1:0][3:0] row_t;
   typedef logic [COUNT_W-1:0] count_t;
 
-  row_t                   store_q       [BUFFERS][DEPTH];
+  row_t                   store         [BUFFERS][DEPTH];
   logic   [  BUFFERS-1:0] full_q;
   count_t [  BUFFERS-1:0] count_q;
   logic                   fill_sel_q;
@@ -51,10 +51,9 @@ module jm_feed_tpose
   logic   [          9:0] block_rows;
   logic   [  NIBBLES-1:0] nibble_en;
   row_t                   shifted;
-  row_t   [    DEPTH-1:0] write_row;
   logic                   read_last;
 
-  // rows of this block: up to the end of the line, and never past the pass
+  // a block ends at the end of its line or of the pass
   assign left = first_block_q ? pass_rows : left_q;
   assign room = (pass_fp4 ? 11'(DEPTH) : 11'(LINE_BYTES))
       - (first_block_q ? (11'(pass_offset) << pass_fp4) : 11'd0);
@@ -73,28 +72,38 @@ module jm_feed_tpose
     for (int p = 0; p < NIBBLES; p++) begin
       nibble_en[p] = pass_fp4 ? (8'(p) == stored_row_q) : (8'(p / 2) == stored_row_q);
     end
-    for (int i = 0; i < DEPTH; i++) begin
+  end
+
+  // one generate branch per row keeps every procedural loop short for elaboration
+  for (genvar i = 0; i < DEPTH; i++) begin : g_row
+    row_t write_row;
+
+    always_comb begin
       for (int p = 0; p < NIBBLES; p++) begin
         if (pass_fp4) begin
-          write_row[i][p] = shifted[i];
+          write_row[p] = shifted[i];
         end else if (i < LINE_BYTES) begin
-          write_row[i][p] = shifted[2*i+(p%2)];
+          write_row[p] = shifted[(2*i+(p%2))%NIBBLES];
         end else begin
-          write_row[i][p] = 4'h0;
+          write_row[p] = 4'h0;
         end
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (fire) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        for (int p = 0; p < NIBBLES; p++) begin
-          if (nibble_en[p]) begin
-            store_q[fill_sel_q][i][p] <= write_row[i][p];
+    for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
+      row_t row_q;
+
+      always_ff @(posedge clk) begin
+        if (fire && (fill_sel_q == 1'(b))) begin
+          for (int p = 0; p < NIBBLES; p++) begin
+            if (nibble_en[p]) begin
+              row_q[p] <= write_row[p];
+            end
           end
         end
       end
+
+      assign store[b][i] = row_q;
     end
   end
 
@@ -122,7 +131,7 @@ module jm_feed_tpose
 
   // launch side, one row per pop in block order
   assign row_valid = full_q[read_sel_q];
-  assign row_data  = store_q[read_sel_q][read_idx_q];
+  assign row_data  = store[read_sel_q][read_idx_q];
   assign read_last = (count_t'(read_idx_q) == count_q[read_sel_q] - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
