@@ -35,6 +35,8 @@ module tb_feed
     jm_in_fmt_e b_fmt;
     bit a_scaled;
     bit b_scaled;
+    bit a_trans;
+    bit b_trans;
     int a_scale_addr;
     int b_scale_addr;
     int job;
@@ -140,6 +142,7 @@ module tb_feed
       .seq_feed_pass_ready(seq_feed_pass_ready),
       .seq_feed_pass      (seq_feed_pass),
       .feed_seq_idle      (feed_seq_idle),
+      .feed_seq_row_launch(feed_regs_row_launch),
       .seq_acc_take_valid (seq_acc_take_valid),
       .seq_acc_take_half  (seq_acc_take_half),
       .acc_seq_owned      (acc_seq_owned),
@@ -227,6 +230,12 @@ module tb_feed
   int first_pass_time = -1;
   int first_row_time = -1;
   int fp_pct = 0;
+  int a_trans_pct = 0;
+  bit force_fmt = 1'b0;
+  jm_in_fmt_e forced_a_fmt = FMT_INT8;
+  jm_in_fmt_e forced_b_fmt = FMT_INT8;
+  int b_trans_pct = 0;
+  int trans_rows = 0;
   int bscale_idx = 0;
   int bscale_scales = 0;
   int split_rows = 0;
@@ -292,6 +301,21 @@ module tb_feed
     return (count + 31) / 32;
   endfunction
 
+  // stored element of an operand, a nibble at E2M1
+  function automatic logic [7:0] stored_elem(int base, int stride, int row, int index, bit fp4);
+    logic [7:0] value;
+    if (!fp4) begin
+      return mem[(base+row*stride+index)%SPAD];
+    end
+    value = mem[(base+row*stride+index/2)%SPAD];
+    return (index % 2 != 0) ? {4'h0, value[7:4]} : {4'h0, value[3:0]};
+  endfunction
+
+  function automatic logic [7:0] a_elem(cmd_t cmd, int m, int k);
+    return cmd.a_trans ? stored_elem(cmd.a_addr, cmd.a_stride, k, m, is_fp4(cmd)) :
+        stored_elem(cmd.a_addr, cmd.a_stride, m, k, is_fp4(cmd));
+  endfunction
+
   // scale group byte j of a pass, one past the blocks that start below K
   function automatic logic [7:0] scale_byte(bit scaled, int base, int index, exp_pass_t expected,
                                             int j);
@@ -314,6 +338,7 @@ module tb_feed
     cmd_t cmd;
     int   a_bytes;
     int   b_bytes;
+    int   a_offset;
     cmd.m = m;
     cmd.n = n;
     cmd.k = k;
@@ -332,14 +357,26 @@ module tb_feed
       cmd.a_scaled = ($urandom % 4 != 0);
       cmd.b_scaled = ($urandom % 4 != 0);
     end
+    if (force_fmt) begin
+      cmd.a_fmt = forced_a_fmt;
+      cmd.b_fmt = forced_b_fmt;
+      cmd.a_scaled = is_fp(cmd.a_fmt) && ($urandom % 4 != 0);
+      cmd.b_scaled = is_fp(cmd.b_fmt) && ($urandom % 4 != 0);
+    end
+    cmd.a_trans = ($urandom % 100) < a_trans_pct;
+    cmd.b_trans = ($urandom % 100) < b_trans_pct;
     cmd.a_scale_addr = $urandom % (SPAD - m * blocks(k));
     cmd.b_scale_addr = $urandom % (SPAD - n * blocks(k));
-    cmd.a_stride = round_up(stored(cmd, k), LINE) + (random_place ? LINE * ($urandom % 2) : 0);
-    cmd.b_stride = round_up(stored(cmd, n), LINE) + (random_place ? LINE * ($urandom % 2) : 0);
+    // transposed A may start inside a line, as a sub-tile of the sequencer can
+    a_offset = (cmd.a_trans && random_place && $urandom % 2 != 0) ? $urandom % LINE : 0;
+    cmd.a_stride = round_up(a_offset + stored(cmd, cmd.a_trans ? m : k), LINE)
+        + (random_place ? LINE * ($urandom % 2) : 0);
+    cmd.b_stride = round_up(stored(cmd, cmd.b_trans ? k : n), LINE)
+        + (random_place ? LINE * ($urandom % 2) : 0);
     cmd.c_stride = round_up(4 * n, LINE);
-    a_bytes = m * cmd.a_stride;
-    b_bytes = k * cmd.b_stride;
-    cmd.a_addr = random_place ? LINE * ($urandom % ((SPAD / 2 - a_bytes) / LINE)) : 0;
+    a_bytes = (cmd.a_trans ? k : m) * cmd.a_stride;
+    b_bytes = (cmd.b_trans ? n : k) * cmd.b_stride;
+    cmd.a_addr = (random_place ? LINE * ($urandom % ((SPAD / 2 - a_bytes) / LINE)) : 0) + a_offset;
     cmd.b_addr = SPAD / 2 + (random_place ? LINE * ($urandom % ((SPAD / 4 - b_bytes) / LINE)) : 0);
     cmd.c_addr = 3 * SPAD / 4 + LINE * ($urandom % 64);
     cmd.job = 100 + cmds.size();
@@ -390,6 +427,8 @@ module tb_feed
     desc.out.out_fmt = is_fp(cmd.a_fmt) ? OUT_FP32 : OUT_INT32;
     desc.a_scaled = cmd.a_scaled;
     desc.b_scaled = cmd.b_scaled;
+    desc.a_trans = cmd.a_trans;
+    desc.b_trans = cmd.b_trans;
     desc.a_scale_addr = SPAD_ADDR_W'(cmd.a_scale_addr);
     desc.b_scale_addr = SPAD_ADDR_W'(cmd.b_scale_addr);
     desc.sfu_fn = SFU_NONE;
@@ -409,15 +448,13 @@ module tb_feed
   // expected weight byte of a pass in array row k, column n
   function automatic logic [7:0] b_elem(exp_pass_t expected, int k, int n);
     cmd_t cmd = cmds[expected.cmd];
-    int row;
     if (k >= expected.k_valid || n >= expected.n_valid) begin
       return 8'h00;
     end
-    row = cmd.b_addr + (expected.k0 + k) * cmd.b_stride;
-    if (is_fp4(cmd)) begin
-      return 8'(mem[(row+(expected.n0+n)/2)%SPAD] >> (4 * ((expected.n0 + n) % 2))) & 8'h0F;
+    if (cmd.b_trans) begin
+      return stored_elem(cmd.b_addr, cmd.b_stride, expected.n0 + n, expected.k0 + k, is_fp4(cmd));
     end
-    return mem[(row+expected.n0+n)%SPAD];
+    return stored_elem(cmd.b_addr, cmd.b_stride, expected.k0 + k, expected.n0 + n, is_fp4(cmd));
   endfunction
 
   function automatic logic [7:0] wt_byte(exp_pass_t expected, int k, int n);
@@ -430,8 +467,16 @@ module tb_feed
     return b_elem(expected, k, n);
   endfunction
 
+  // rows of one full transpose block, the A elements of one stored line
+  function automatic int tpose_block(cmd_t cmd);
+    return is_fp4(cmd) ? 2 * LINE : LINE;
+  endfunction
+
   // weight load of one pass with its B scale lines, with room to spare
   function automatic int load_cycles(cmd_t cmd);
+    if (cmd.b_trans) begin
+      return R + (cmd.b_scaled ? 2 * C : 0);
+    end
     return ((is_fp4(cmd) || is_split(cmd)) ? 2 * R : R) + (cmd.b_scaled ? 2 * C : 0);
   endfunction
 
@@ -448,10 +493,10 @@ module tb_feed
     end
     expected = exp_passes[pass_idx];
     cmd = cmds[expected.cmd];
-    a_want = (cmd.a_addr + expected.m0 * cmd.a_stride + stored(cmd, expected.k0))
-        % (1 << SPAD_ADDR_W);
-    b_want = (cmd.b_addr + expected.k0 * cmd.b_stride + stored(cmd, expected.n0))
-        % (1 << SPAD_ADDR_W);
+    a_want = (cmd.a_trans ? cmd.a_addr + expected.k0 * cmd.a_stride + stored(cmd, expected.m0) :
+        cmd.a_addr + expected.m0 * cmd.a_stride + stored(cmd, expected.k0)) % (1 << SPAD_ADDR_W);
+    b_want = (cmd.b_trans ? cmd.b_addr + expected.n0 * cmd.b_stride + stored(cmd, expected.k0) :
+        cmd.b_addr + expected.k0 * cmd.b_stride + stored(cmd, expected.n0)) % (1 << SPAD_ADDR_W);
     if (is_fp(cmd.a_fmt) && (seq_feed_pass.a_scaled != cmd.a_scaled
         || seq_feed_pass.b_scaled != cmd.b_scaled
         || int'(seq_feed_pass.scale_stride) != blocks(cmd.k)
@@ -467,7 +512,8 @@ module tb_feed
         || int'(seq_feed_pass.rows) != expected.rows || int'(seq_feed_pass.k_valid) != expected.k_valid
         || int'(seq_feed_pass.n_valid) != expected.n_valid || seq_feed_pass.first != expected.first
         || seq_feed_pass.last != expected.last || seq_feed_pass.a_fmt != cmd.a_fmt
-        || seq_feed_pass.b_fmt != cmd.b_fmt) begin
+        || seq_feed_pass.b_fmt != cmd.b_fmt || seq_feed_pass.a_trans != cmd.a_trans
+        || seq_feed_pass.b_trans != cmd.b_trans) begin
       fail($sformatf(
            "pass %0d fields: a %0h/%0h b %0h/%0h rows %0d/%0d kv %0d/%0d nv %0d/%0d",
            pass_idx,
@@ -579,7 +625,14 @@ module tb_feed
       end
       if (bad != 0) begin
         fail($sformatf(
-             "pass %0d launched with %0d wrong weights in bank %0d", live.expected, bad, live.bank
+             "pass %0d launched with %0d wrong weights in bank %0d (%s x %s, trans %0d%0d)",
+             live.expected,
+             bad,
+             live.bank,
+             cmd.a_fmt.name(),
+             cmd.b_fmt.name(),
+             cmd.a_trans,
+             cmd.b_trans
              ));
       end
       bank_active[live.bank] = 1'b1;
@@ -594,14 +647,17 @@ module tb_feed
       elem.a_fmt = cmd.a_fmt;
       elem.b_fmt = cmd.b_fmt;
       if (is_fp4(cmd)) begin
-        logic [7:0] byte_value = mem[(live.a_addr+m*cmd.a_stride+k)%SPAD];
-        elem.data[3:0] = (2 * k < expected.k_valid) ? byte_value[3:0] : 4'h0;
-        elem.data[7:4] = (2 * k + 1 < expected.k_valid) ? byte_value[7:4] : 4'h0;
+        if (2 * k < expected.k_valid) begin
+          elem.data[3:0] = a_elem(cmd, expected.m0 + m, expected.k0 + 2 * k)[3:0];
+        end
+        if (2 * k + 1 < expected.k_valid) begin
+          elem.data[7:4] = a_elem(cmd, expected.m0 + m, expected.k0 + 2 * k + 1)[3:0];
+        end
       end else if (k < expected.k_valid) begin
-        elem.data = mem[(live.a_addr+m*cmd.a_stride+k)%SPAD];
+        elem.data = a_elem(cmd, expected.m0 + m, expected.k0 + k);
       end
       if (is_split(cmd) && R + k < expected.k_valid) begin
-        elem.split_data = mem[(live.a_addr+m*cmd.a_stride+R+k)%SPAD];
+        elem.split_data = a_elem(cmd, expected.m0 + m, expected.k0 + R + k);
       end
       exp_elem[(cyc+delay_of(k))%SKEW_SLOTS][k] = elem;
     end
@@ -611,11 +667,25 @@ module tb_feed
       fail($sformatf("row %0d updated again after %0d cycles", m, cyc - row_time[m]));
     end
     row_time[m] = cyc;
+    if (cmd.a_trans) begin
+      trans_rows++;
+    end
     if (check_rate && prev_launch_tile == expected.tile && expected.rows >= load_cycles(cmd)
-        && expected.rows >= L_ACC && cyc != prev_launch_time + 1) begin
+        && expected.rows >= L_ACC && (!cmd.a_trans || (expected.rows % tpose_block(cmd) == 0
+        && cmd.a_addr % LINE == 0))
+        && cyc != prev_launch_time + 1) begin
       bubbles++;
       fail($sformatf(
-           "bubble of %0d cycles inside tile %0d", cyc - prev_launch_time - 1, expected.tile));
+           "bubble of %0d cycles inside tile %0d (row %0d, pass %0d, %s x %s, trans %0d%0d)",
+           cyc - prev_launch_time - 1,
+           expected.tile,
+           m,
+           live.expected,
+           cmd.a_fmt.name(),
+           cmd.b_fmt.name(),
+           cmd.a_trans,
+           cmd.b_trans
+           ));
     end
     prev_launch_time = cyc;
     prev_launch_tile = expected.tile;
@@ -1075,6 +1145,63 @@ module tb_feed
     end
     run_cmds();
 
+    // transposed operands, every format pair, full blocks rate checked
+    $display("phase transposed");
+    fp_pct = 0;
+    force_fmt = 1'b1;
+    for (int pair = 0; pair < 9; pair++) begin
+      automatic jm_in_fmt_e a_formats[9] = '{
+          FMT_INT8, FMT_INT8, FMT_UINT8, FMT_UINT8, FMT_E4M3, FMT_E4M3, FMT_E5M2, FMT_E5M2, FMT_E2M1
+      };
+      automatic jm_in_fmt_e b_formats[9] = '{
+          FMT_INT8, FMT_UINT8, FMT_INT8, FMT_UINT8, FMT_E4M3, FMT_E5M2, FMT_E4M3, FMT_E5M2, FMT_E2M1
+      };
+      forced_a_fmt = a_formats[pair];
+      forced_b_fmt = b_formats[pair];
+      for (int mode = 1; mode < 4; mode++) begin
+        a_trans_pct = (mode % 2 != 0) ? 100 : 0;
+        b_trans_pct = (mode / 2 != 0) ? 100 : 0;
+        if (mode == 1 + pair % 3) begin
+          add_cmd(ACC_HALF_ROWS, C, 4 * R, 1'b1);
+        end
+        if (mode == 2) begin
+          add_cmd(R, C, 6 * R, 1'b1);
+        end
+        add_cmd(1 + ($urandom % (2 * R)), 1 + ($urandom % (2 * C)), 1 + ($urandom % (5 * R)),
+                1'b1);
+      end
+    end
+    force_fmt = 1'b0;
+    fp_pct = 50;
+    a_trans_pct = 60;
+    b_trans_pct = 60;
+    add_cmd(1, 1, 1, 1'b1);
+    add_cmd(R + 1, C - 1, R - 1, 1'b1);
+    add_cmd(2 * R + 3, C + 3, 4 * R + 17, 1'b1);
+    add_cmd(L_ACC - 1, C / 2 + 1, 33, 1'b1);
+    add_cmd(ACC_HALF_ROWS + 3 * R + 5, C + 1, 2 * R + 1, 1'b1);
+    add_cmd(4 * LINE - 1, 2 * C + 1, 3 * R, 1'b1);
+    run_cmds();
+
+    // DR-9: transposed operands while the scratchpad refuses feeder requests
+    $display("phase dr9");
+    check_rate = 1'b0;
+    a_trans_pct = 100;
+    b_trans_pct = 50;
+    for (int level = 0; level < 3; level++) begin
+      spad_stall_pct = 30 + 25 * level;
+      for (int i = 0; i < 3; i++) begin
+        add_cmd(1 + ($urandom % 600), 1 + ($urandom % (2 * C)), 1 + ($urandom % (4 * R)), 1'b1);
+      end
+      run_cmds();
+    end
+    spad_stall_pct = 0;
+    check_rate = 1'b1;
+    add_cmd(ACC_HALF_ROWS, 2 * C, 4 * R, 1'b1);
+    run_cmds();
+    a_trans_pct = 25;
+    b_trans_pct = 25;
+
     // random shapes under scratchpad and drain contention
     $display("phase contention");
     fp_pct = 50;
@@ -1134,7 +1261,8 @@ module tb_feed
     $display("rows %0d passes %0d tiles %0d commands %0d weight writes %0d", rows_launched,
              passes_seen, tiles_done, cmds_done, wt_writes);
     $display("request stalls %0d bubbles %0d cycles %0d", stalls_seen, bubbles, cyc);
-    $display("scaled weight loads %0d split rows %0d", bscale_scales, split_rows);
+    $display("scaled weight loads %0d split rows %0d transposed rows %0d", bscale_scales,
+             split_rows, trans_rows);
     if (errors != 0 || cmds_done == 0) begin
       $display("FAIL %0d errors", errors);
       $fatal(1, "FAIL");
