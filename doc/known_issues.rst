@@ -94,10 +94,17 @@ Limits of what is built
        row is launched. ``make test-seq`` checks every staged byte when
        the feeder stand-in launches its row, but no assertion ties the
        count to the feeder's reads.
-   * - The sequencer modules have not been through ``make synth``.
-     - The group walk adds 48-bit addresses in one cycle and the plan
-       forms a 17 x 20 bit product in one stage. Their timing at 2.08 ns
-       is not known.
+   * - The sequencer has been timed as a block, and the tops have not
+       been synthesized with it.
+     - ``make synth`` does not list it as a unit. Run as extra units of
+       the same flow (``make syn_design_seq_small=jm_seq
+       'syn_params_seq_small=BUILD jm_pkg::JM_BUILD_SMALL'
+       'SYN_UNITS=seq_small' build/synth/seq_small.sta``, and the
+       same for the large build), it meets 2.08 ns with 0.171 ns of slack
+       on the small build (32,930 cells) and 0.078 ns on the large build
+       (31,084 cells). The worst path runs from the group walk's N count
+       through the prefetch descriptor to the DMA port, inside the 0.52 ns
+       output delay of the SDC.
    * - The accumulator's drain relies on the register-file macro holding
        its read data until the next read.
      - The team's model of fakeregfile_128x64 holds it. This must be
