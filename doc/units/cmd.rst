@@ -128,5 +128,7 @@ Verification
      - DR-3: a matmul waits for a load into its A operand and the load gets DECERR; the matmul never reaches the sequencer and retires CANCELLED
    * - pipelined records
      - 24 waits at 150 cycles of memory latency must retire in fewer than 1,800 cycles with more than one record write outstanding
+   * - abort with every engine busy
+     - an abort while the DMA, the sequencer and the post-processor each hold a command, then a new ring
    * - record error with records in flight
      - the record of slot 5 fails with later records in flight; earlier records are exact, later ones are either absent or exact, RING_HEAD stays at 5, and after CLEAR_ERROR every record is rewritten

@@ -657,6 +657,45 @@ task automatic test_record_error_pipelined();
   check_records("record error in flight resume");
 endtask
 
+// abort while the DMA, the sequencer and the post-processor each hold a command
+task automatic test_abort_every_engine();
+  int unsigned waited = 0;
+  $display("test abort with every engine busy");
+  setup_ring(4);
+  u_seq.min_delay = 3000;
+  u_seq.max_delay = 4000;
+  u_pp.min_delay = 3000;
+  u_pp.max_delay = 4000;
+  u_dma.max_delay = 4000;
+  push_cmd(mm_cmd(16'hF000, 16, 16, 16), STAT_ABORTED);
+  push_cmd(pp_cmd(16'hF001, 3 * (SPAD_BYTES / 4), 3 * (SPAD_BYTES / 4) + 4096, 4, 16), STAT_ABORTED);
+  push_cmd(dma_cmd(OP_LOAD, 16'hF002, 64'h4_0000, 3 * (SPAD_BYTES / 4) + 8192, 64), STAT_ABORTED);
+  push_cmd(dma_cmd(OP_LOAD, 16'hF003, 64'h4_0000, 0, 64), STAT_ABORTED);
+  push_cmd(misc_cmd(OP_FENCE, 16'hF004), STAT_ABORTED);
+  doorbell();
+  while (!(u_seq.busy && u_pp.busy && !dma_cmd_idle) && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited == 2000) fail("the three engines were never busy together");
+  wr(REG_CTRL, 32'h3);
+  wait_idle();
+  check_records("abort with every engine busy");
+  rd_check(REG_INT_STATUS, 32'h200);
+  rd_check(REG_STATUS, 0);
+  wr(REG_INT_STATUS, 32'h200);
+  u_seq.min_delay = 0;
+  u_seq.max_delay = 60;
+  u_pp.min_delay = 0;
+  u_pp.max_delay = 60;
+  u_dma.max_delay = 40;
+  push_cmd(mm_cmd(16'hF005, 16, 16, 16), STAT_DONE);
+  push_cmd(pp_cmd(16'hF006, 3 * (SPAD_BYTES / 4), 3 * (SPAD_BYTES / 4) + 4096, 4, 16), STAT_DONE);
+  doorbell();
+  wait_idle();
+  check_records("after abort with every engine busy");
+endtask
+
 task automatic test_reset();
   $display("test reset under traffic");
   setup_ring(4);
@@ -722,6 +761,7 @@ initial begin
   test_dr3();
   test_records_pipelined();
   test_record_error_pipelined();
+  test_abort_every_engine();
   test_reset();
   if (failures == 0) begin
     $display("PASS jm_ctrl_tb %0d cycles", cycles);
