@@ -335,12 +335,15 @@ JM_TEST(dr18_abort_mid_tile) {
   uint32_t c = tb.cfg.cols;
   MmSpace space(tb);
   MmPlan plan = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, 1000, c, 8 * r));
-  uint32_t other_bytes = 8192;
+  uint32_t other_bytes = 1024 * tb.cfg.bus_bytes;
   uint32_t other_spad = space.spad_take(other_bytes);
   mm_run(tb, plan.loads, plan.work);
 
   uint64_t tile_rows = 512 * ((plan.args.k + r - 1) / r);
   for (int round = 0; round < 3; round++) {
+    // slow data keeps the load and the store running past three quarters of the tile
+    tb.axi.cfg.rvalid_rate = 0.2;
+    tb.axi.cfg.wready_rate = 0.2;
     uint64_t other_source = space.mem_take(other_bytes);
     tb.mem_random(other_source, other_bytes);
     uint32_t first = tb.model.head();
@@ -360,10 +363,12 @@ JM_TEST(dr18_abort_mid_tile) {
       if (tb.cycle - start > budget(plan.work)) tb.fatal("the matmul made no progress before the abort");
       tb.tick(tb.random(5, 30));
     }
+    uint32_t outstanding = tb.axi.outstanding_reads + tb.axi.outstanding_writes;
     tb.axil_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
     tb.note("abort at ACTIVE " + std::to_string(active) + " of a tile of " + std::to_string(tile_rows) +
             " rows, " + std::to_string(tb.axi.outstanding_reads) + " reads and " +
             std::to_string(tb.axi.outstanding_writes) + " writes outstanding");
+    tb.check(outstanding > 0, "no burst outstanding at the abort, the case was not reached");
     tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(40000));
     tb.check(tb.axi.outstanding_reads == 0 && tb.axi.outstanding_writes == 0,
              "bursts outstanding after the abort completed");
@@ -376,6 +381,8 @@ JM_TEST(dr18_abort_mid_tile) {
     tb.compare_with_model();
     tb.write_reg(reg::kIntStatus, 0x3FF);
 
+    tb.axi.cfg.rvalid_rate = 0.8;
+    tb.axi.cfg.wready_rate = 0.7;
     std::vector<Cmd> again = {cmd_matmul(space.tag++, plan.args), cmd_matmul(space.tag++, plan.args)};
     mm_run(tb, again + plan.stores, 2 * plan.work);
   }
