@@ -176,6 +176,8 @@ Verification
 
 ``make test-dma`` runs the unit testbench (``dv/unit/dma``) on both builds with seeds 1, 2 and 3, and the rate cases above. The top-level tests ``dma_1d``, ``dma_2d``, ``dma_3d``, ``dma_long_rows``, ``dma_overlap`` and ``abort_dma`` run the DMA through the whole engine. The bound checkers ``jm_dma_chk``, ``jm_dma_agen_chk``, ``jm_dma_pair_fifo_chk`` and ``jm_axi_mst_chk`` check the AXI rules that the DMA relies on and its own queues.
 
+``make formal-dma`` proves with SymbiYosys, for ``jm_dma`` with engine stand-ins that take and complete jobs in order at arbitrary times, that each done is the oldest descriptor of its queue without one, that no done is reported during an abort, that nothing is left without a done once the DMA is idle, and that a waiting command head is passed by at most 4 sequencer descriptors. The proof is bounded at 10 cycles from reset, with order FIFOs of 4 and holding FIFOs of 2 entries (parameters ORDER_DEPTH and HELD_DEPTH), and its cover task reaches dones on both queues in one cycle, a full holding FIFO, an abort that drains work in flight and a sequencer run of 4.
+
 .. list-table::
    :header-rows: 1
 

@@ -2,7 +2,9 @@ module jm_dma
   import jm_pkg::*;
   import jm_dma_pkg::*;
 #(
-    parameter jm_build_e BUILD = JM_BUILD_LARGE
+    parameter jm_build_e   BUILD       = JM_BUILD_LARGE,
+    parameter int unsigned ORDER_DEPTH = DMA_ORDER_DEPTH,
+    parameter int unsigned HELD_DEPTH  = DMA_HELD_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,8 +59,8 @@ module jm_dma
   localparam int unsigned ENGINES = 2;
   localparam int unsigned ENGINE_RD = 0;
   localparam int unsigned ENGINE_WR = 1;
-  localparam int unsigned ORDER_CNT_W = $clog2(DMA_ORDER_DEPTH + 1);
-  localparam int unsigned HELD_CNT_W = $clog2(DMA_HELD_DEPTH + 1);
+  localparam int unsigned ORDER_CNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int unsigned HELD_CNT_W = $clog2(HELD_DEPTH + 1);
   localparam int unsigned RUN_W = $clog2(DMA_SEQ_RUN + 1);
 
   logic abort;
@@ -239,7 +241,7 @@ module jm_dma
   for (genvar queue = 0; queue < DMA_QUEUES; queue++) begin : g_queue
     jm_fifo #(
         .T(logic),
-        .DEPTH(DMA_ORDER_DEPTH)
+        .DEPTH(ORDER_DEPTH)
     ) u_order_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -263,7 +265,7 @@ module jm_dma
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     jm_fifo #(
         .T(jm_dma_done_t),
-        .DEPTH(DMA_HELD_DEPTH)
+        .DEPTH(HELD_DEPTH)
     ) u_held_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
