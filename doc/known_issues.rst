@@ -23,7 +23,8 @@ Features not built
    * - make coverage, formal, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
-       scoreboard proofs (``make formal-sb``).
+       scoreboard proofs (``make formal-sb``) and the DMA completion-order
+       proof (``make formal-dma``).
 
 Limits of what is built
 -----------------------
@@ -71,10 +72,17 @@ Limits of what is built
      - They run once per error or abort, so one AXI round trip per swept
        command was kept for simplicity.
    * - The DMA rates of ``make test-dma`` are measured with a scratchpad
-       that accepts every request, not behind the scratchpad arbiter.
+       that accepts every request or a random 90% of them, not behind the
+       scratchpad arbiter.
      - The feeder is served ahead of the DMA in every bank, so the DMA
        rate during a matmul is the unit figure only where the feeder
        leaves the bank free.
+   * - The DMA completion-order proof (``make formal-dma``, task order) is
+       bounded at 10 cycles, with engine stand-ins, order FIFOs of 4 and
+       holding FIFOs of 2 entries.
+     - In a trial run abc bmc3 took 11 seconds for cycle 10 and 89 seconds
+       for cycle 11. The completion order is also checked in every
+       simulation by ``jm_dma_chk``.
    * - Decode accepts at most one command every two cycles.
      - A decode stage moves only into an empty stage, which keeps the
        ready path from dispatch short.
@@ -423,16 +431,28 @@ Targets
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
-       512 KiB of operands. ``make perf`` prints it as a miss.
+       512 KiB of operands. ``make perf`` prints it as a miss. Beside it,
+       ``make perf PERF_BUILDS=small`` measured 94.7% (ACTIVE 524,288 in
+       553,580 cycles) on commit dedc307 for the same GEMM streamed from
+       memory at 1-cycle latency (``gemm_512_streamed``), which is not the
+       in-scratchpad figure.
    * - 90% in scratchpad, large build
      - Met. ``make perf PERF_BUILDS=large`` measured 93.1% on the 512 x
        512 x 512 INT8 GEMM with INT8 C and A, B and C in the scratchpad.
        The reduced 512 x 256 x 512 GEMM with INT32 C beside it, which is
        not the target, gives 87.2%, because its drain of four-byte
        results bounds the tiles.
-   * - 80% with operands from memory at 200-cycle latency, both builds
-     - Not measured on the design here. ``make seq-rate`` estimates the
-       sequencer's schedule against timing stand-ins (doc/units/seq.rst):
+   * - 80% with operands from memory at 200-cycle latency, small build
+     - Met. ``make perf PERF_BUILDS=small`` measured 87.0% (ACTIVE 524,288
+       in 602,926 cycles) on commit dedc307 for the 512 x 512 x 512 INT8
+       GEMM with A, B and C in memory, INT8 C and the whole scratchpad as
+       staging region (``gemm_512_memory``).
+   * - 80% with operands from memory at 200-cycle latency, large build
+     - Not measured on the design. ``make perf PERF_BUILDS=large`` runs
+       ``gemm_512_memory`` with a 1,023 KiB staging region, and has not
+       been run since the sequencer was built. ``make seq-rate``
+       estimates the sequencer's schedule against timing stand-ins
+       (doc/units/seq.rst):
        on the large build 85.3% with A, B and C in memory and a 1,023 KiB
        staging region, 90.1% with C in the scratchpad and 512 KiB, and 49%
        with 256 KiB, where A cannot stay resident. On the small build it
