@@ -67,7 +67,7 @@ module jm_seq
 
   assign abort = cmd_eng_abort;
 
-  // queue levels, read only by the bound checker
+  // queue levels and rooms that the logic does not need
   logic [$clog2(SLOTS+1)-1:0] group_count;
   logic [$clog2(SLOTS+1)-1:0] a_mark_level;
   logic [$clog2(SLOTS+1)-1:0] b_mark_level;
@@ -526,7 +526,6 @@ module jm_seq
     tile_done.job = track_head.job;
     tile_done.cause = CAUSE_NONE;
     dma_done_record = dma_seq_done;
-    dma_done_record.job = dma_seq_done.job;
     if (!dma_seq_done.error) begin
       dma_done_record.cause = CAUSE_NONE;
       dma_done_record.addr  = '0;
