@@ -410,6 +410,28 @@ Verification
        run on the small build only. ``make test-ctrl`` covers concurrent
        dispatch, grants, DR-3, DR-14 and record pipelining on both builds
        with engine stand-ins.
+   * - ERR_ADDR at the top level
+     - It is accepted when it is the address of any burst or beat that got
+       an error response in the run, not only of one that belongs to the
+       failing command.
+   * - Reach of the concurrency and error tests
+     - ``dr14_younger_error_in_flight``, ``dr3_error_array_busy``,
+       ``dr18_abort_mid_tile`` and ``abort_every_engine`` check that their
+       case was reached (ACTIVE inside the matmul, bursts outstanding)
+       from samples the testbench takes a few cycles after the event.
+       ``err_mm_prefetch``, ``err_mm_c_store`` and ``err_post_in_flight``
+       do not check that other commands were running when the error
+       arrived.
+   * - Order checks of the model
+     - The random rings swap only neighbouring loads, stores and matmuls,
+       so post-processes and commands across fences, signals, waits and
+       interrupts keep their places. The memory-order check takes matmul
+       operands in memory, and loads and stores of more than 4,096 rows,
+       by their bounding range.
+   * - ``dma_load_stream_rate`` at latency 0
+     - One load at a time gave 0.937 to 0.940 beats per cycle there,
+       close to the bound of 0.95, so the run at latency 200 (0.541 with
+       one load at a time) is the one that separates the designs.
 
 Targets
 -------
