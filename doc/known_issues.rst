@@ -139,9 +139,9 @@ Limits of what is built
        coordinate, not 32, and its GELU and k ln2 stages hold multipliers
        of up to 37 x 18 and 10 x 53 bits.
      - Tanh keeps its relative accuracy down to 2^-12 only with 44
-       fraction bits. The CORDIC stage meets 2.08 ns with 0.343 ns of slack
-       in ``make synth``. The multiplier stages are timed only inside the
-       tops, which have not been synthesized with the unit in them.
+       fraction bits. In ``make synth`` the whole lane, with its
+       multiplier stages, meets 2.08 ns with 0.574 ns of slack, and a
+       single CORDIC stage with 0.343 ns.
    * - A post-process with chan_scale or bias reads its vector lines again
        for every row, one scale and one bias line per source line.
      - The vectors of a post-process row can be far longer than the C
@@ -213,14 +213,14 @@ Timing
 ------
 
 ``make synth`` (outside CI, see ``syn/README.rst``) times every block
-and both tops at the ASAP7 slow corner against the 2.08 ns clock. The
-block figures below were measured on the tree of commit 5be7a96 and are
-the same as at commit c5f42b2. The top figures are from commit c5f42b2,
-where the small top met setup and the large top missed it by 0.038 ns on
-one net. The tops have not been timed since that net was fixed. The
+and both tops at the ASAP7 slow corner against the 2.08 ns clock. Every
+block and both tops meet setup. The figures below were measured on the
+RTL of commit 36dce41 with the synthesis scripts of commit 9356ea6,
+which add the special-function lane and the scoreboard as blocks. The
 figures are pre-layout, with ideal clocks and no wire delay, so they do
-not show that timing closes after placement and routing. A block's slack
-includes the 0.52 ns input and output delays of the SDC on its ports.
+not show that timing closes after placement and routing. A block's
+slack includes the 0.52 ns input and output delays of the SDC on its
+ports.
 
 .. list-table::
    :header-rows: 1
@@ -260,55 +260,64 @@ includes the 0.52 ns input and output delays of the SDC on its ports.
      - FP32 adder ``align_s2`` to ``add_s3``
      - 8,745
      - 3,326
+   * - Special-function lane (``jm_sfu_lane``)
+     - 0.574 ns
+     - Argument reduction, ``prep`` to ``prep``
+     - 228,656
+     - 28,455
    * - CORDIC stage (``jm_sfu_stage``)
      - 0.343 ns
      - ``in_vec`` to ``out_vec``
      - 2,898
      - 353
-   * - Small top, blocks as timing models (commit c5f42b2)
-     - 0.289 ns
-     - DMA read FIFO pointer to the feeder's ``line_q``
-     - 1,226,224
-     - 267,637
-   * - Large top, blocks as timing models (commit c5f42b2)
-     - -0.038 ns
-     - The feeder's scale bank flop (``u_wt.feed_colred_bscale``) to itself
-     - 12,299,902
-     - 2,049,802
+   * - Scoreboard (``jm_sb``), 16 entries, 2 release ports
+     - 0.334 ns
+     - ``unit_sb_release_id`` to ``sb_cmd_reg_ready``
+     - 7,603
+     - 1,070
+   * - Small top, blocks as timing models
+     - 0.237 ns
+     - ``u_regs.sem_we_q`` to ``u_cmd.cmd_regs_status``
+     - 2,331,731
+     - 409,261
+   * - Large top, blocks as timing models
+     - 0.212 ns
+     - ``u_regs.sem_idx_q`` to ``u_cmd.cmd_regs_status``
+     - 16,501,976
+     - 2,583,108
 
 The cells and area of a top include every block instance and the SRAM
-macros.
+macros. The lane is timed with all 73 of its CORDIC stages, so the GELU
+and k ln2 multipliers of the argument reduction and the rounding
+multiplier are covered. Run as extra units of the same flow, the
+argument reduction (``jm_sfu_reduce``) has the same worst path and the
+rounding (``jm_sfu_round``) meets with 0.195 ns on a path from its
+input port.
+The scoreboard's worst path is combinational from a release port to the
+registration ready, through about 15 cells.
 
-The failing net of the large top at commit c5f42b2 was the bank bit of
-the B scale that the feeder broadcasts to the 64 reduction columns. One
-INVx1 drove its 66 loads (260 fF, 3.7 ns slew), because synthesis does
-not buffer a net that leaves a kept module, and the same net also failed
-into ``u_colred`` (``commit_bank``, -0.026 ns). ``jm_colred`` now
-registers a copy of the valid and bank bits for every group of eight
-columns, together with the scales, so that no copy drives more than nine
-loads. A keep attribute on the copies stops Yosys from merging them, which
-it otherwise does (checked on a Yosys synthesis of the small-build
-``jm_colred``, where both copies remain). The pending scale register of a
-column is now written one cycle after the port, while the commit into the
-active register stays R/2 + 1 + n cycles after the port. The new value
-is therefore in place R/2 - 1 cycles before the first commit reads it,
-and the next write to the bank lands one cycle later than before, so the spacing rule
-of ``jm_colred_chk`` still suffices and the port timing seen by the
-feeder and the checkers is unchanged. The register adds 2,062 flops to
-the large build and 514 to the small one. In the small build 384 of them
-hold scale bits that its columns do not read, and they remain in the top
-netlist because the columns are black boxes there.
-
-The CORDIC stage is in both tops from commit 5be7a96 on, because the
-post-processor instantiates the special-function unit. The run of
-``make synth`` on that commit (``-j3``) produced the block figures
-above, but no top figures. After 56 minutes Yosys on the large top was
-still in the ABC mapping of the post-processor (``u_vpu``), which had
-taken 16 minutes by then, at 5.7 GB with 1.3 GB more in ABC. The
-synthesis of the small top was stopped in the same ABC step to keep the
-run near 6 GB. The tops must be synthesized again at that commit or
-later before the fix is confirmed and before the top figures above can
-be replaced.
+In the large top the next tightest units are the post-processor
+(0.245 ns, from the control pipe into the output normalization of lane
+15), the feeder (0.269 ns, from the DMA read FIFO pointer) and the PE
+array (0.306 ns, on the weight bank bits). The large top missed setup
+by 0.038 ns at commit c5f42b2 on the bank bit of the B scale that the
+feeder broadcasts to the 64 reduction columns. One INVx1 drove its 66
+loads (260 fF, 3.7 ns slew), because synthesis does not buffer a net
+that leaves a kept module. ``jm_colred`` now registers a copy of the
+valid and bank bits for every group of eight columns, together with the
+scales, so that no copy drives more than nine loads, and a keep
+attribute on the copies stops Yosys from merging them. No path into
+``u_colred`` is now among the 20,000 worst endpoints of the large top.
+The pending scale register of a column is written one cycle after the
+port, while the commit into the active register stays R/2 + 1 + n cycles
+after the port. The new value is therefore in place R/2 - 1 cycles
+before the first commit reads it, and the next write to the bank lands
+one cycle later than before, so the spacing rule of ``jm_colred_chk``
+still suffices and the port timing seen by the feeder and the checkers
+is unchanged. The register adds 2,062 flops to the large build and 514
+to the small one. In the small build 384 of them hold scale bits that
+its columns do not read, and they remain in the top netlist because the
+columns are black boxes there.
 
 Stage 6 of the column reduction held the clamp of the subnormal shift, the
 70-bit right shift and the sticky OR. The shift amount is now computed in
