@@ -3,6 +3,7 @@
 #include "jm_model_cvt.h"
 #include "jm_model_fp.h"
 #include "jm_test_mm.h"
+#include "jm_test_pp.h"
 
 namespace jm {
 
@@ -385,7 +386,7 @@ StagingLayout staging_layout(Tb& tb, uint8_t memory_flag) {
   mm.flags = memory_flag | kMmAScaled | kMmBScaled;
   mm.a_fmt = kFmtE4m3;
   mm.b_fmt = kFmtE5m2;
-  mm.output = kOutFp32 | 0x60;
+  mm.output = kOutFp32 | kOutputScale | kOutputBias;
   mm.m = 64;
   mm.n = 2 * tb.cfg.cols;
   mm.k = 64;
@@ -411,8 +412,8 @@ StagingLayout staging_layout(Tb& tb, uint8_t memory_flag) {
 
 // Staging region rule: the smallest legal size and one KiB less, a region that touches each
 // scratchpad region of the command by one line or ends next to it, the span of a batched operand,
-// and the end of the scratchpad. Commands that pass run on undefined data, so only their records
-// and the halt state are compared.
+// and the end of the scratchpad. The placed regions hold undefined data, so for them only the
+// records and the halt state are compared.
 JM_TEST(mm_staging_edges) {
   start_engine(tb);
   uint16_t tag = 0x100;
