@@ -551,6 +551,72 @@ JM_TEST(mm_mem_slow_memory) {
   run_shapes(tb, shapes);
 }
 
+// Shapes of several M tiles, N tiles and K groups with operands in memory, each at a staging
+// region from the smallest that holds its buffers to the whole scratchpad, so that the plan
+// takes T_MIN tiles, resident A, B panels and sub-tiles. The second half runs at 200-cycle
+// latency with reordering and backpressure.
+JM_TEST(mm_mem_tiles) {
+  start_engine(tb);
+  bool large = tb.cfg.build == 0;
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  uint32_t spad_kib = std::min<uint32_t>(tb.cfg.spad_bytes / 1024, 1023);
+  struct Case {
+    uint8_t flags;
+    uint8_t a_fmt;
+    uint8_t b_fmt;
+    uint8_t output;
+    uint32_t m;
+    uint32_t n;
+    uint32_t k;
+    uint32_t batch;
+    uint32_t kib;
+  };
+
+  // the large build runs fewer tiles of each kind
+  auto pick = [&](uint32_t large_value, uint32_t small_value) {
+    return large ? large_value : small_value;
+  };
+
+  // the smallest region for the second case, Need(T_MIN, 1)
+  uint32_t smallest = pick(24, 5);
+  const Case cases[] = {
+      {kMmAMem | kMmBMem | kMmCMem, kFmtInt8, kFmtInt8, kOutInt32, pick(4 * r + 12, 18 * r + 12),
+       4 * c + 6, pick(3 * r + 8, 12 * r + 8), 1, spad_kib},
+      {kMmAMem | kMmBMem | kMmCMem, kFmtInt8, kFmtUint8, kOutInt8, pick(4 * r + 12, 18 * r + 12),
+       4 * c + 6, pick(3 * r + 8, 12 * r + 8), 1, smallest},
+      {kMmAMem | kMmBMem | kMmAScaled | kMmBScaled, kFmtE4m3, kFmtE5m2, kOutFp32,
+       pick(3 * r + 8, 12 * r + 8), 2 * c + 8, pick(3 * r, 10 * r), 1, spad_kib / 4},
+      {kMmAMem | kMmCMem | kMmATrans, kFmtE2m1, kFmtE2m1, kOutBf16, pick(2 * r + 2, 8 * r + 2),
+       3 * c + 2, pick(5 * r + 12, 18 * r + 12), 1, spad_kib / 8},
+      {kMmBMem | kMmBTrans, kFmtUint8, kFmtInt8, kOutInt32, pick(2 * r + 4, 6 * r + 4),
+       pick(2 * c + 10, 5 * c + 10), pick(2 * r + 4, 6 * r + 4), 2, spad_kib / 16},
+      {kMmAMem | kMmBMem | kMmCMem, kFmtInt8, kFmtInt8, kOutInt8, pick(2 * r + 6, 4 * r + 6),
+       2 * c + 1, 4 * r, 3, spad_kib / 2},
+  };
+  for (int pass = 0; pass < 2; pass++) {
+    if (pass == 1) {
+      tb.axi.cfg.max_latency = 200;
+      tb.axi.cfg.reorder = true;
+      tb.axi.cfg.arready_rate = 0.5;
+      tb.axi.cfg.rvalid_rate = 0.6;
+      tb.axi.cfg.wready_rate = 0.6;
+    }
+    for (const Case& item : cases) {
+      MmSpace space(tb, item.kib);
+      MmShape shape = mm_shape(item.flags, item.a_fmt, item.b_fmt, item.m, item.n, item.k);
+      shape.output = item.output;
+      shape.batch = item.batch;
+      shape.unaligned = pass == 1;
+      MmPlan plan = space.plan(shape);
+      int errors = tb.errors();
+      mm_run(tb, mm_ring(plan), plan.work);
+      if (tb.errors() != errors)
+        tb.note("failing matmul " + mm_text(shape) + " staging " + std::to_string(item.kib) + " KiB");
+    }
+  }
+}
+
 // u8 x u8 at K = 65,536 with every element 255 sums to 0xFE010000, with A and B in memory, and
 // random elements near 255 give sums above 2^31 in every column
 JM_TEST(mm_dr7_u8_mem) {
