@@ -23,8 +23,9 @@ Features not built
    * - make coverage, formal, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
-       scoreboard proofs (``make formal-sb``) and the DMA completion-order
-       proof (``make formal-dma``).
+       scoreboard proofs (``make formal-sb``), the DMA completion-order
+       proof (``make formal-dma``) and the command processor proofs
+       (``make formal-cmd``).
 
 Limits of what is built
 -----------------------
@@ -83,6 +84,23 @@ Limits of what is built
      - In a trial run abc bmc3 took 11 seconds for cycle 10 and 89 seconds
        for cycle 11. The completion order is also checked in every
        simulation by ``jm_dma_chk``.
+   * - The command processor proof (``make formal-cmd``, task order) is
+       bounded at 12 cycles, with an 8-slot ring, stand-ins for fetch,
+       decode, the engines and the scoreboard, and OKAY on every write
+       response.
+     - abc bmc3 took about 100 seconds for cycle 12 and 300 seconds for
+       cycle 13. Fetch and decode are not in the proof, record and signal
+       write errors are not explored, and an error drain with a younger
+       command still in its engine is beyond the bound. ``jm_cmd_chk``
+       asserts the same properties in every simulation.
+   * - A younger command whose descriptor left its engine queue before the
+       stop point was set is still taken by its engine after the failure
+       (``make formal-cmd``, task stop, fails at step 6).
+     - The descriptor register of ``jm_cmd_queue`` is not checked against
+       the stop point. The command is stopped by the drain and retires
+       CANCELLED, but a store can write memory first. This breaks the
+       rule that no younger command is dispatched once the failure is
+       known, and ``make formal-cmd`` fails until the register is checked.
    * - Decode accepts at most one command every two cycles.
      - A decode stage moves only into an empty stage, which keeps the
        ready path from dispatch short.

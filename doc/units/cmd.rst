@@ -132,3 +132,77 @@ Verification
      - an abort while the DMA, the sequencer and the post-processor each hold a command, then a new ring
    * - record error with records in flight
      - the record of slot 5 fails with later records in flight; earlier records are exact, later ones are either absent or exact, RING_HEAD stays at 5, and after CLEAR_ERROR every record is rewritten
+
+Formal proof
+------------
+
+``make formal-cmd`` runs SymbiYosys on ``jm_cmd`` with its own ``jm_cmd_queue``, ``jm_cmd_ranges``, ``jm_cmd_write`` and ``jm_fifo`` instances. Fetch and decode are replaced by stand-ins in ``dv/unit/cmd/formal``. The fetch stand-in offers one command per cycle from free bits until RING_TAIL, and the decode stand-in passes it on in the same cycle with a free kind, semaphore value and range. The three engines take descriptors whenever their free ready is set, complete held commands in any order with or without an error, and drop every held command while ``cmd_eng_abort`` is asserted. Grants, registration ready and scoreboard idle are free inputs.
+
+The ring has 8 slots and RING_TAIL is fixed after reset. CMD_ID_W is 3, as in the product, so every retirement entry can be in use. CTRL.ABORT is free, and no other register is written. Every write response is OKAY, so record and signal write errors are not part of the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Task
+   * - An engine command takes a retirement entry in the cycle it leaves decode, and an entry is reused only after its command has retired.
+     - order
+   * - An engine takes a command at most once, only after decode, and only the engine of its kind.
+     - order
+   * - Commands retire once each and in ring order, RING_HEAD is at the slot of the retiring command, and an engine command retires only after its engine completed it.
+     - order
+   * - From the cycle after the stop point is set, no descriptor younger than the stop point is newly offered to an engine.
+     - order
+   * - A drain ends with RING_HEAD at the latched tail.
+     - order
+   * - No engine takes a command younger than the failing one once the failure has arrived.
+     - stop
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+   * - order
+     - abc bmc3
+     - bounded proof, depth 12 cycles
+   * - stop
+     - abc bmc3
+     - fails at step 6
+   * - cover
+     - smtbmc yices
+     - every cover reached within 12 cycles
+
+The stop task fails because a descriptor register is not checked against the stop point. A younger command that left its queue before the stop point was set is still taken by its engine, and is then stopped by the drain and swept as CANCELLED. The order task states the rule for queue heads only.
+
+The covers reach a retirement through each engine, an error drain that ends at the latched tail, an abort that ends at the tail with a dispatched command not yet retired (step 11), and a new descriptor offered after a failure. An error drain with a younger command still in its engine needs more than 12 cycles and is not reached.
+
+abc bmc3 took about 100 seconds for cycle 12 and 300 seconds for cycle 13, which sets the bound. ``jm_cmd_chk`` asserts the five order properties in every simulation of ``jm_cmd``.
+
+Each order property fails when a fault is planted in a copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Failing check
+     - Step
+   * - the descriptor register stays valid after the engine takes it
+     - one dispatch per command
+     - 5
+   * - post-processes go to the DMA queue
+     - engine of its kind
+     - 4
+   * - records are issued for commands still pending
+     - retirement after completion
+     - 4
+   * - the retirement read pointer advances by two
+     - ring order
+     - 5
+   * - queue heads ignore the stop point
+     - stop point
+     - 7
+   * - the sweep ends one slot before the latched tail
+     - retirement once
+     - 6
