@@ -304,6 +304,14 @@ ports.
      - 16,501,976
      - 2,583,108
 
+On commit c78db7c, where the command processor connects the scoreboard
+and the sequencer takes operands from memory, every block other than the
+scoreboard gives the same figures. The scoreboard, now at the top's 26
+entries and 3 release ports, meets with 0.284 ns on the same path
+(13,172 cells, 1,886 um2). The small top of that commit fails to
+elaborate in synthesis (unroll limit in ``jm_feed_tpose``), which commit
+5622caa fixes. The tops have not been timed on a later commit.
+
 The cells and area of a top include every block instance and the SRAM
 macros. The lane is timed with all 73 of its CORDIC stages, so the GELU
 and k ln2 multipliers of the argument reduction and the rounding
