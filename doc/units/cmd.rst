@@ -178,7 +178,7 @@ The stop task fails because a descriptor register is not checked against the sto
 
 The covers reach a retirement through each engine, an error drain that ends at the latched tail, an abort that ends at the tail with a dispatched command not yet retired (step 11), and a new descriptor offered after a failure. An error drain with a younger command still in its engine needs more than 12 cycles and is not reached.
 
-abc bmc3 took about 100 seconds for cycle 12 and 300 seconds for cycle 13, which sets the bound. ``jm_cmd_chk`` asserts the five order properties in every simulation of ``jm_cmd``.
+abc bmc3 took about 100 seconds for cycle 12 and 300 seconds for cycle 13, which sets the bound. ``jm_cmd_chk`` asserts the five order properties in every simulation of ``jm_cmd``. With queue heads that ignore the stop point, its stop-point assertion fails on all three seeds of the small ``make test-ctrl`` build.
 
 Each order property fails when a fault is planted in a copy of the RTL:
 

@@ -31,8 +31,32 @@ module jm_cmd_chk
     input logic                      cmd_vpu_pp_valid,
     input logic                      cmd_vpu_pp_ready,
     input jm_pp_desc_t               cmd_vpu_pp,
-    input logic         [jm_cmd_pkg::RETIRE_DEPTH-1:0] sb_cmd_granted
+    input logic         [jm_cmd_pkg::RETIRE_DEPTH-1:0] sb_cmd_granted,
+
+    // decode, retirement queue and stop point
+    input logic                            dec_valid,
+    input logic                            dec_ready,
+    input jm_cmd_pkg::jm_cmd_kind_e        dec_kind,
+    input logic                            rq_push,
+    input logic               [CMD_ID_W-1:0] rq_wr,
+    input logic                            rq_pop,
+    input logic               [CMD_ID_W-1:0] rq_rd,
+    input logic                 [SLOT_W-1:0] rq_push_slot,
+    input logic                      [2:0] done_valid,
+    input jm_done_t                  [2:0] done,
+    input logic                            cmd_running,
+    input logic                            cmd_aborting,
+    input logic                            cmd_finish,
+    input logic                            record_error,
+    input logic                 [SLOT_W-1:0] sweep_end
 );
+
+  localparam int unsigned IDS = jm_cmd_pkg::RETIRE_DEPTH;
+  localparam int unsigned ENGINES = 3;
+
+  function automatic logic [CMD_ID_W-1:0] age(logic [CMD_ID_W-1:0] id, logic [CMD_ID_W-1:0] oldest);
+    return id - oldest;
+  endfunction
 
   // descriptors held until taken, unless the engines are told to abort
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
@@ -92,6 +116,152 @@ module jm_cmd_chk
       record_issue |-> record_slot == ((cmd_regs_status.head + SLOT_W'(record_count)) & mask))
   else $error("record for slot %0d with head at %0d and %0d in flight", record_slot,
               cmd_regs_status.head, record_count);
+
+  // command state by retirement queue entry
+  logic issue;
+  logic issue_engine;
+  logic [1:0] issue_target;
+  logic [ENGINES-1:0] eng_valid;
+  logic [ENGINES-1:0] eng_ready;
+  logic [ENGINES-1:0] accept;
+  logic [ENGINES-1:0][CMD_ID_W-1:0] eng_id;
+  logic [IDS-1:0] live_q;
+  logic [IDS-1:0] engine_q;
+  logic [IDS-1:0][1:0] target_q;
+  logic [IDS-1:0] dispatched_q;
+  logic [IDS-1:0] complete_q;
+  logic [IDS-1:0][SLOT_W-1:0] slot_q;
+  logic [CMD_ID_W-1:0] next_pop_q;
+
+  assign issue = dec_valid && dec_ready;
+  assign issue_engine = (dec_kind == jm_cmd_pkg::KIND_DMA) || (dec_kind == jm_cmd_pkg::KIND_MM) ||
+      (dec_kind == jm_cmd_pkg::KIND_PP);
+  assign issue_target = (dec_kind == jm_cmd_pkg::KIND_MM) ? 2'd1 :
+      (dec_kind == jm_cmd_pkg::KIND_PP) ? 2'd2 : 2'd0;
+  assign eng_valid = {cmd_vpu_pp_valid, cmd_seq_mm_valid, cmd_dma_desc_valid};
+  assign eng_ready = {cmd_vpu_pp_ready, cmd_seq_mm_ready, cmd_dma_desc_ready};
+  assign eng_id = {cmd_vpu_pp.job.id, cmd_seq_mm.job.id, cmd_dma_desc.job.id};
+  assign accept = eng_valid & eng_ready & {ENGINES{!cmd_eng_abort}};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q       <= '0;
+      engine_q     <= '0;
+      target_q     <= '0;
+      dispatched_q <= '0;
+      complete_q   <= '0;
+      slot_q       <= '0;
+      next_pop_q   <= '0;
+    end else if (cmd_finish) begin
+      live_q       <= '0;
+      dispatched_q <= '0;
+      complete_q   <= '0;
+      next_pop_q   <= '0;
+    end else begin
+      if (rq_push) begin
+        live_q[rq_wr]       <= 1'b1;
+        engine_q[rq_wr]     <= issue && issue_engine;
+        target_q[rq_wr]     <= issue_target;
+        dispatched_q[rq_wr] <= 1'b0;
+        complete_q[rq_wr]   <= 1'b0;
+        slot_q[rq_wr]       <= rq_push_slot;
+      end
+      for (int e = 0; e < ENGINES; e++) begin
+        if (accept[e]) begin
+          dispatched_q[eng_id[e]] <= 1'b1;
+        end
+        if (done_valid[e]) begin
+          complete_q[done[e].job.id] <= 1'b1;
+        end
+      end
+      if (rq_pop) begin
+        live_q[rq_rd] <= 1'b0;
+        next_pop_q    <= next_pop_q + 1'b1;
+      end
+    end
+  end
+
+  // every engine command enters a free retirement entry as it leaves decode
+  assert property (@(posedge clk) disable iff (!rst_n) issue && issue_engine |-> rq_push)
+  else $error("engine command left decode without a retirement entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_push |-> !live_q[rq_wr] || (rq_pop && rq_rd == rq_wr))
+  else $error("id %0d reused before its command retired", rq_wr);
+
+  // one dispatch per command, to the engine of its kind
+  for (genvar e = 0; e < ENGINES; e++) begin : g_dispatch
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accept[e] |-> live_q[eng_id[e]] && engine_q[eng_id[e]] && !dispatched_q[eng_id[e]] &&
+        target_q[eng_id[e]] == 2'(e))
+    else $error("engine %0d took id %0d twice, unissued or of another engine", e, eng_id[e]);
+  end
+
+  // retirement once each, in ring order, after the engine completed
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_pop |-> live_q[rq_rd] && rq_rd == next_pop_q && slot_q[rq_rd] == cmd_regs_status.head &&
+      (!engine_q[rq_rd] || (dispatched_q[rq_rd] && complete_q[rq_rd])))
+  else $error("id %0d retired out of order, twice or before its engine completed", rq_rd);
+
+  // no descriptor younger than the stop point is offered once the stop point is set; the one
+  // already in a descriptor register can still be taken until the drain
+  logic fail_now;
+  logic [CMD_ID_W-1:0] fail_now_id;
+  logic fail_q;
+  logic fail_late_q;
+  logic [CMD_ID_W-1:0] fail_id_q;
+  logic [CMD_ID_W-1:0] fail_id_late_q;
+  logic [ENGINES-1:0] held_offer_q;
+  logic [ENGINES-1:0] new_offer;
+
+  always_comb begin
+    fail_now = issue && (dec_kind == jm_cmd_pkg::KIND_FAIL);
+    fail_now_id = rq_wr;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (done_valid[e] && done[e].error &&
+          (!fail_now || age(done[e].job.id, rq_rd) < age(fail_now_id, rq_rd))) begin
+        fail_now = 1'b1;
+        fail_now_id = done[e].job.id;
+      end
+    end
+  end
+
+  assign new_offer = eng_valid & ~held_offer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q         <= 1'b0;
+      fail_late_q    <= 1'b0;
+      fail_id_q      <= '0;
+      fail_id_late_q <= '0;
+      held_offer_q   <= '0;
+    end else if (cmd_finish) begin
+      fail_q       <= 1'b0;
+      fail_late_q  <= 1'b0;
+      held_offer_q <= '0;
+    end else begin
+      if (fail_now && !cmd_aborting) begin
+        fail_q <= 1'b1;
+        if (!fail_q || age(fail_now_id, rq_rd) < age(fail_id_q, rq_rd)) begin
+          fail_id_q <= fail_now_id;
+        end
+      end
+      fail_late_q    <= fail_q;
+      fail_id_late_q <= fail_id_q;
+      held_offer_q   <= eng_valid & ~eng_ready & {ENGINES{!cmd_eng_abort}};
+    end
+  end
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_stop
+    assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort || !cmd_running)
+        new_offer[e] && fail_late_q |-> age(eng_id[e], rq_rd) < age(fail_id_late_q, rq_rd))
+    else $error("engine %0d offered id %0d, younger than failing id %0d", e, eng_id[e],
+                fail_id_late_q);
+  end
+
+  // a drain ends with every slot up to the latched tail retired, unless a record write failed
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_finish && !record_error |-> cmd_regs_status.head == sweep_end)
+  else $error("sweep ended at slot %0d before slot %0d", cmd_regs_status.head, sweep_end);
 
   // head write only while disabled and idle
   assert property (@(posedge clk) disable iff (!rst_n) regs_cmd_ctrl.head_we |-> !$past(

@@ -82,5 +82,20 @@ bind jm_cmd jm_cmd_chk u_cmd_chk (
     .cmd_vpu_pp_valid  (cmd_vpu_pp_valid),
     .cmd_vpu_pp_ready  (cmd_vpu_pp_ready),
     .cmd_vpu_pp        (cmd_vpu_pp),
-    .sb_cmd_granted    (sb_cmd_granted)
+    .sb_cmd_granted    (sb_cmd_granted),
+    .dec_valid         (dec_valid),
+    .dec_ready         (dec_ready),
+    .dec_kind          (dec.kind),
+    .rq_push           (rq_push),
+    .rq_wr             (rq_wr_q),
+    .rq_pop            (rq_pop),
+    .rq_rd             (rq_rd_q),
+    .rq_push_slot      (rq_push_entry.slot),
+    .done_valid        (done_valid),
+    .done              (done),
+    .cmd_running       (state_q == 2'd0),
+    .cmd_aborting      (aborting_q),
+    .cmd_finish        (state_q == 2'd3),
+    .record_error      (rec_error_q),
+    .sweep_end         (sweep_end_q)
 );
