@@ -147,8 +147,8 @@ The state of every test is in ``dv/tests/README.rst``.
        ``gemm_512_memory`` against 80% with A, B and C in memory at
        200-cycle latency, both builds);
        ``make seq-rate`` estimates the schedule against timing
-       stand-ins. Row-group stores are not built, and only a matmul with
-       a resident A runs its last N tile in shorter tiles.
+       stand-ins. C is stored in row groups behind the drain. Only a
+       matmul with a resident A runs its last N tile in shorter tiles.
    * - DR-11
      - high
      - Neither build can be laid out, nor the large build synthesized flat,

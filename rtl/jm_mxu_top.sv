@@ -187,6 +187,7 @@ module jm_mxu_top
   logic seq_vpu_drain_ready;
   jm_drain_t seq_vpu_drain;
   logic vpu_seq_done_valid;
+  logic vpu_seq_row_done;
   logic vpu_seq_idle;
   logic cmd_vpu_pp_valid;
   logic cmd_vpu_pp_ready;
@@ -491,6 +492,7 @@ module jm_mxu_top
       .seq_vpu_drain_ready(seq_vpu_drain_ready),
       .seq_vpu_drain      (seq_vpu_drain),
       .vpu_seq_done_valid (vpu_seq_done_valid),
+      .vpu_seq_row_done   (vpu_seq_row_done),
       .vpu_seq_idle       (vpu_seq_idle)
   );
 
@@ -576,6 +578,7 @@ module jm_mxu_top
       .seq_vpu_drain_ready(seq_vpu_drain_ready),
       .seq_vpu_drain      (seq_vpu_drain),
       .vpu_seq_done_valid (vpu_seq_done_valid),
+      .vpu_seq_row_done   (vpu_seq_row_done),
       .vpu_seq_idle       (vpu_seq_idle),
       .cmd_vpu_pp_valid   (cmd_vpu_pp_valid),
       .cmd_vpu_pp_ready   (cmd_vpu_pp_ready),

@@ -9,7 +9,7 @@ The sequencer (``jm_seq``) expands one decoded matmul into accumulator tiles, K 
    * - Module
      - Contents
    * - ``jm_seq``
-     - command register, staging buffer credits, DMA queue and completions, drain and tile queues, command done
+     - command register, staging buffer credits, DMA queue and completions, drain and tile queues, row-group stores of C, command done
    * - ``jm_seq_plan``
      - tile height T, resident A, group size, B panels and buffer placement, five pipeline stages
    * - ``jm_seq_group``
@@ -112,10 +112,10 @@ Every request is one DMA descriptor of count2 = 1 with the job of the matmul. A 
      - n_valid e bytes for K rows, or K e bytes for n_valid rows
      - panel of the N tile
    * - C store
-     - every tile, after its post-processor done
-     - C[m0][n0] of the batch
-     - n_valid o bytes for rows rows
-     - C buffer of the tile
+     - every row group of a tile, once the post-processor has written its rows
+     - C[m0 + 64 j][n0] of the batch for group j
+     - n_valid o bytes for min(64, rows - 64 j) rows
+     - row 64 j of the C buffer of the tile
 
 The memory stride is a_stride, b_stride or c_stride, and the scratchpad stride that of the buffer. Stores are placed in the DMA queue ahead of prefetch requests. Completions return in queue order, and a small queue of request kinds tells a landed group (the last request of a staged group) from a finished store.
 
@@ -175,19 +175,40 @@ A buffer is reused only after every row of the passes that read it has been laun
    * - C
      - 2
      - at the take of a tile
-     - when the tile's store has completed
+     - when the store of the tile's last row group has completed
 
 A group waits for its requests to land (the last request of a group marks it in the queue of request kinds). A command that stages operands starts only when every buffer of the command before it is free, because the two staging regions may overlap.
 
 Drains and completion
 ---------------------
 
-When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, C address and stride, vec_addr, N and n0) enters a two-entry queue, and a record of the tile enters a four-entry queue. With C in memory the drain names the tile's C buffer. The drain queue head is offered to the accumulator and to the post-processor, each with its own handshake. Each ``vpu_seq_done_valid`` pulse retires one tile record. A tile with C in memory then queues its store. The command is done with the post-processor done of its last tile, or with C in memory when the store of its last tile completes, and ``seq_cmd_done_valid`` follows one cycle later.
+When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, C address and stride, vec_addr, N and n0) enters a two-entry queue, and a record of the tile enters a four-entry queue. With C in memory the drain names the tile's C buffer, and the tile's store record enters a two-entry store queue in the same cycle. The drain queue head is offered to the accumulator and to the post-processor, each with its own handshake. Each ``vpu_seq_done_valid`` pulse retires one tile record. The command is done with the post-processor done of its last tile, or with C in memory when the store of the last row group of its last tile completes, and ``seq_cmd_done_valid`` follows one cycle later.
+
+Row-group stores
+----------------
+
+With C in memory the tile is stored in groups of 64 rows while the post-processor is still draining it. Each ``vpu_seq_row_done`` pulse that arrives while the oldest tile record has C in memory adds one to a count of written rows. The store queue head offers the next group of its tile to the DMA queue as soon as the count covers the rows of that group, and the count is lowered by those rows when the descriptor is taken. Rows of a tile with C in the scratchpad are not counted. Because the post-processor reports rows in drain order and the groups are taken in the same order, a store never reads a row before the post-processor has written it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group j of a tile
+     - Value
+   * - rows
+     - min(64, rows - 64 j)
+   * - spad_addr
+     - C buffer start plus 64 j times the buffer stride
+   * - mem_addr
+     - C[m0][n0] plus 64 j c_stride
+   * - last group
+     - releases the C buffer when its store completes, and carries the command's end for the last tile
+
+The group addresses are kept in registers that advance by the stride shifted left by six, so no multiply is needed. A store with an error response ends the command as any other error, and the C buffer of its tile is returned only if the store of the tile's last group completes without an error.
 
 Rate
 ----
 
-``make seq-rate`` runs the 512 x 512 x 512 INT8 matmul with A and B in memory on both builds against timing stand-ins: a drain of rows x C / L cycles, and a memory of 200 cycles latency whose reads and writes each move the bus width per cycle, or less for rows shorter than 1 KiB (64 bursts in flight), one request after another. These are estimates of the sequencer's schedule, not measurements of the block. The small build's scratchpad cannot hold C in INT8 below a staging region, so those rows are not run.
+``make seq-rate`` runs the 512 x 512 x 512 INT8 matmul with A and B in memory on both builds against timing stand-ins: a drain of rows x C / L cycles whose rows are reported one by one as they finish, and a memory of 200 cycles latency whose reads and writes each move the bus width per cycle, or less for rows shorter than 1 KiB (64 bursts in flight), one request after another. These are estimates of the sequencer's schedule, not measurements of the block. The small build's scratchpad cannot hold C in INT8 below a staging region, so those rows are not run.
 
 .. list-table::
    :header-rows: 1
@@ -200,43 +221,45 @@ Rate
    * - large
      - scratchpad, INT8
      - 256 KiB
-     - 66,285
+     - 66,284
      - 49.4%
    * - large
      - scratchpad, INT8
      - 512 KiB
-     - 36,353
-     - 90.1%
+     - 36,205
+     - 90.5%
    * - large
      - memory, INT32
      - 256 KiB
-     - 66,487
-     - 49.3%
+     - 65,718
+     - 49.9%
    * - large
      - memory, INT32
      - 512 KiB
-     - 38,093
-     - 86.0%
+     - 36,663
+     - 89.4%
    * - large
      - memory, INT32
      - 1,023 KiB
-     - 38,427
-     - 85.3%
+     - 36,663
+     - 89.4%
    * - small
      - memory, INT32
      - 64 KiB
-     - 924,087
-     - 56.7%
+     - 923,318
+     - 56.8%
    * - small
      - memory, INT32
      - 128 KiB
-     - 874,935
-     - 59.9%
+     - 879,373
+     - 59.6%
    * - small
      - memory, INT32
      - 255 KiB
-     - 595,144
-     - 88.1%
+     - 593,554
+     - 88.3%
+
+With C in memory the large build gains about 1,400 cycles from row-group stores. When each tile was stored whole after its done, the same target gave 86.0% and 85.3% at 512 and 1,023 KiB with a stand-in that reported the done as the drain began. On the small build, groups of 16 rows gave 81.5% at 255 KiB and whole-tile stores 88.1%, which is why both builds store 64 rows at a time.
 
 On the large build A stays resident only from 512 KiB. With 256 KiB it is streamed once per N tile in rows of G Kp bytes, which the 64 reads in flight at 200 cycles cannot carry at the array's rate. About 2,300 of the large build's lost cycles lie before the first pass, where the first B panel of 64-byte rows arrives at about 20 bytes per cycle. On the small build A is never resident for this matmul, and the 255 KiB region reaches G = 8, whose 128-byte rows keep the 16-byte bus full.
 

@@ -93,6 +93,31 @@ and the first column n0 of its tile. The scale vector of the tile is at
 chan_scale and at ``B + 4 n0`` with it, where B is ``vec_addr + 4 N``
 rounded up to the next line.
 
+Drain progress
+--------------
+
+The sequencer learns from two pulses how far a drain has reached the
+scratchpad. Both are registered from the write port and are asserted in the
+cycle after the scratchpad accepts the write in question, so a row they
+report can be read back by any later request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Asserted for one cycle
+   * - ``vpu_seq_row_done``
+     - per drain row, after the last line of the row is accepted
+   * - ``vpu_seq_done_valid``
+     - per drain, after the last line of its last row is accepted
+
+Rows are reported in drain order, at most one per cycle, and the pulse of the
+last row of a drain falls in the same cycle as its ``vpu_seq_done_valid``. A
+drain of zero rows gives only ``vpu_seq_done_valid``. Post-process commands
+and reduction lines give neither pulse. The last beat of a row always closes
+its line, so the line packer never holds the end of one row together with
+the next.
+
 Post-process command
 --------------------
 

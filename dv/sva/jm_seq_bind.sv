@@ -17,7 +17,7 @@ bind jm_seq jm_seq_dma_chk u_seq_dma_chk (
     .a_mark_room       (a_mark_room),
     .b_mark_valid      (b_mark_valid),
     .b_mark_room       (b_mark_room),
-    .store_push        (track_pop && track_head.c_mem),
+    .store_push        (tile_push && tile_track.c_mem),
     .store_room        (store_room),
     .group_consume     (group_consume),
     .landed            (landed)

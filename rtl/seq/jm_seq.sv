@@ -39,6 +39,7 @@ module jm_seq
     input  logic      seq_vpu_drain_ready,
     output jm_drain_t seq_vpu_drain,
     input  logic      vpu_seq_done_valid,
+    input  logic      vpu_seq_row_done,
     input  logic      vpu_seq_idle
 );
 
@@ -47,6 +48,11 @@ module jm_seq
   localparam int unsigned SLOTS = 2;
   localparam int unsigned REQUEST_DEPTH = 8;
   localparam int unsigned DONE_DEPTH = 2;
+  // C is stored in groups of 64 rows on both builds. Groups of R rows on the small build are
+  // 1 KiB stores that crowd the prefetch out of the DMA queue.
+  localparam int unsigned GROUP_ROWS = 64;
+  localparam int unsigned GROUP_ROWS_LOG2 = $clog2(GROUP_ROWS);
+  localparam int unsigned READY_W = 12;
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -312,6 +318,10 @@ module jm_seq
   // DMA queue, C stores ahead of prefetch
   logic store_valid;
   logic store_pop;
+  logic store_group_last;
+  mem_addr_t store_mem_addr;
+  spad_addr_t store_spad_addr;
+  logic [9:0] store_rows;
   jm_seq_store_t store_head;
   logic request_room;
   logic request_push;
@@ -350,16 +360,17 @@ module jm_seq
       seq_dma_desc = '0;
       seq_dma_desc.job = store_head.job;
       seq_dma_desc.store = 1'b1;
-      seq_dma_desc.mem_addr = store_head.mem_addr;
-      seq_dma_desc.spad_addr = store_head.spad_addr;
+      seq_dma_desc.mem_addr = store_mem_addr;
+      seq_dma_desc.spad_addr = store_spad_addr;
       seq_dma_desc.row_bytes = store_head.row_bytes;
-      seq_dma_desc.count1 = 16'(store_head.rows);
+      seq_dma_desc.count1 = 16'(store_rows);
       seq_dma_desc.count2 = 16'd1;
       seq_dma_desc.mem_stride1 = 32'(store_head.mem_stride);
       seq_dma_desc.spad_stride1 = store_head.spad_stride;
       request_in.store = 1'b1;
       request_in.group_last = 1'b0;
-      request_in.cmd_last = store_head.cmd_last;
+      request_in.tile_last = store_group_last;
+      request_in.cmd_last = store_head.cmd_last && store_group_last;
     end
   end
 
@@ -411,7 +422,7 @@ module jm_seq
     end else if (abort) begin
       c_credit_q <= 2'(SLOTS);
     end else begin
-      c_credit_q <= c_credit_q - 2'(c_credit_take) + 2'(store_done);
+      c_credit_q <= c_credit_q - 2'(c_credit_take) + 2'(store_done && request_head.tile_last);
     end
   end
 
@@ -429,7 +440,7 @@ module jm_seq
   jm_seq_track_t track_head;
   logic track_pop;
 
-  assign tile_room = drain_push_ready && track_push_ready;
+  assign tile_room = drain_push_ready && track_push_ready && (store_room || !tile_track.c_mem);
 
   jm_fifo #(
       .T    (jm_drain_t),
@@ -492,7 +503,10 @@ module jm_seq
 
   assign track_pop = vpu_seq_done_valid && track_valid && !abort;
 
-  // C stores, at most one per C buffer
+  // C tiles held for their stores, at most one per C buffer
+  logic store_tile_valid;
+  logic store_tile_pop;
+
   jm_fifo #(
       .T    (jm_seq_store_t),
       .DEPTH(SLOTS)
@@ -500,14 +514,54 @@ module jm_seq
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (abort),
-      .in_valid (track_pop && track_head.c_mem),
+      .in_valid (tile_push && tile_track.c_mem),
       .in_ready (store_room),
-      .in_data  (track_head.store),
-      .out_valid(store_valid),
-      .out_ready(store_pop),
+      .in_data  (tile_track.store),
+      .out_valid(store_tile_valid),
+      .out_ready(store_tile_pop),
       .out_data (store_head),
       .count    (store_count)
   );
+
+  // C rows written by the post-processor and not yet stored
+  logic row_written;
+  logic [READY_W-1:0] rows_ready_q;
+  logic [9:0] store_row_q;
+  logic [9:0] store_rows_left;
+  mem_addr_t group_mem_addr_q;
+  spad_addr_t group_spad_addr_q;
+
+  // rows of a tile with C in the scratchpad are not counted, so they never release a store
+  assign row_written = vpu_seq_row_done && track_valid && track_head.c_mem && !abort;
+
+  assign store_rows_left = store_head.rows - store_row_q;
+  assign store_group_last = (store_rows_left <= 10'(GROUP_ROWS));
+  assign store_rows = store_group_last ? store_rows_left : 10'(GROUP_ROWS);
+  assign store_valid = store_tile_valid && (rows_ready_q >= READY_W'(store_rows));
+  assign store_tile_pop = store_pop && store_group_last;
+  assign store_mem_addr = (store_row_q == '0) ? store_head.mem_addr : group_mem_addr_q;
+  assign store_spad_addr = (store_row_q == '0) ? store_head.spad_addr : group_spad_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_ready_q <= '0;
+      store_row_q <= '0;
+      group_mem_addr_q <= '0;
+      group_spad_addr_q <= '0;
+    end else if (abort) begin
+      rows_ready_q <= '0;
+      store_row_q  <= '0;
+    end else begin
+      rows_ready_q <= rows_ready_q + READY_W'(row_written)
+          - (store_pop ? READY_W'(store_rows) : READY_W'(0));
+      if (store_pop) begin
+        store_row_q <= store_group_last ? 10'd0 : store_row_q + 10'(GROUP_ROWS);
+        group_mem_addr_q <= store_mem_addr
+            + (AXI_ADDR_W'(store_head.mem_stride) << GROUP_ROWS_LOG2);
+        group_spad_addr_q <= store_spad_addr + (store_head.spad_stride << GROUP_ROWS_LOG2);
+      end
+    end
+  end
 
   // command done, the first error of a job ends it and later reports of that job are dropped
   logic err_valid_q;
@@ -587,7 +641,7 @@ module jm_seq
   assign seq_cmd_done = dma_done_valid ? dma_done_head : tile_done_head;
 
   assign seq_cmd_idle = (state_q == SEQ_IDLE) && !group_busy && !walk_busy && !group_valid
-      && !drain_valid && !track_valid && !store_valid && !request_valid && !tile_done_valid
+      && !drain_valid && !track_valid && !store_tile_valid && !request_valid && !tile_done_valid
       && !dma_done_valid && (a_credit_q == 2'(SLOTS)) && (b_credit_q == 2'(SLOTS)) && feed_seq_idle
       && acc_seq_idle
       && vpu_seq_idle;

@@ -56,7 +56,7 @@ package jm_seq_pkg;
     dim_t k_len;
   } jm_seq_group_t;
 
-  // store of one C tile from its staging buffer
+  // C tile in its staging buffer, stored in row groups
   typedef struct packed {
     jm_job_t job;
     logic cmd_last;
@@ -80,6 +80,7 @@ package jm_seq_pkg;
   typedef struct packed {
     logic store;
     logic group_last;
+    logic tile_last;
     logic cmd_last;
   } jm_seq_request_t;
 

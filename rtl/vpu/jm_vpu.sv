@@ -16,6 +16,7 @@ module jm_vpu
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic vpu_seq_done_valid,
+    output logic vpu_seq_row_done,
     output logic vpu_seq_idle,
 
     input  logic        cmd_vpu_pp_valid,
@@ -529,7 +530,7 @@ module jm_vpu
     ctrl_issue.recip = recip_beat;
     ctrl_issue.reduce = job_pp_q && pp_reduce && !recip_beat;
     ctrl_issue.max = pp_q.row_max;
-    ctrl_issue.row_last = row_last_beat;
+    ctrl_issue.row_last = row_last_beat && !empty_job;
     ctrl_issue.last = job_last_beat;
     ctrl_issue.pp = job_pp_q;
     ctrl_issue.raw = (job_q.out_fmt == OUT_INT32) && !recip_beat;
@@ -785,6 +786,7 @@ module jm_vpu
       .beat_line      (ctrl_out.line),
       .beat_slot      (ctrl_out.slot),
       .beat_flush     (ctrl_out.flush),
+      .beat_row_last  (ctrl_out.row_last),
       .beat_last      (ctrl_out.last),
       .beat_pp        (ctrl_out.pp),
       .beat_codes     (code),
@@ -803,6 +805,7 @@ module jm_vpu
       .wr_req_mask    (vpu_spad_wr.mask),
       .wr_req_data    (vpu_spad_wr.data),
       .drain_done     (vpu_seq_done_valid),
+      .drain_row_done (vpu_seq_row_done),
       .pp_done_valid  (vpu_cmd_done_valid),
       .busy           (out_busy)
   );

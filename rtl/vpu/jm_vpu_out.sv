@@ -17,6 +17,7 @@ module jm_vpu_out
     input logic [LINE_ADDR_W-1:0]       beat_line,
     input logic [  SLOT_BITS-1:0]       beat_slot,
     input logic                         beat_flush,
+    input logic                         beat_row_last,
     input logic                         beat_last,
     input logic                         beat_pp,
     input logic [      LANES-1:0][31:0] beat_codes,
@@ -40,6 +41,7 @@ module jm_vpu_out
     output logic [LINE_BYTES*8-1:0] wr_req_data,
 
     output logic drain_done,
+    output logic drain_row_done,
     output logic pp_done_valid,
     output logic busy
 );
@@ -58,12 +60,14 @@ module jm_vpu_out
     logic [LINE_ADDR_W-1:0] line;
     logic [SLOT_BITS-1:0] slot;
     logic flush;
+    logic row_last;
     logic last;
     logic pp;
   } beat_tag_t;
 
   typedef struct packed {
     logic write;
+    logic row_last;
     logic last;
     logic pp;
     logic red;
@@ -89,6 +93,7 @@ module jm_vpu_out
   assign tag_push.line = beat_line;
   assign tag_push.slot = beat_slot;
   assign tag_push.flush = beat_flush;
+  assign tag_push.row_last = beat_row_last;
   assign tag_push.last = beat_last;
   assign tag_push.pp = beat_pp;
 
@@ -151,6 +156,7 @@ module jm_vpu_out
     beat_mask = LINE_BYTES'(packed_mask) << offset;
 
     line_entry.write = ((line_mask_q | beat_mask) != '0);
+    line_entry.row_last = tag_head.row_last;
     line_entry.last = tag_head.last;
     line_entry.pp = tag_head.pp;
     line_entry.red = 1'b0;
@@ -203,6 +209,7 @@ module jm_vpu_out
 
   always_comb begin
     red_entry.write = 1'b1;
+    red_entry.row_last = 1'b0;
     red_entry.last = (red_left_q == 17'd1);
     red_entry.pp = 1'b1;
     red_entry.red = 1'b1;
@@ -322,16 +329,19 @@ module jm_vpu_out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_done <= 1'b0;
+      drain_row_done <= 1'b0;
       pp_done_valid <= 1'b0;
       pp_dst_done_q <= 1'b0;
       pp_red_done_q <= 1'b0;
     end else if (abort) begin
       drain_done <= 1'b0;
+      drain_row_done <= 1'b0;
       pp_done_valid <= 1'b0;
       pp_dst_done_q <= 1'b0;
       pp_red_done_q <= 1'b0;
     end else begin
       drain_done <= write_done && !wr_hold_q.red && !wr_hold_q.pp && wr_hold_q.last;
+      drain_row_done <= write_done && !wr_hold_q.red && !wr_hold_q.pp && wr_hold_q.row_last;
       pp_done_valid <= pp_done && !pp_done_valid;
       if (write_done && wr_hold_q.pp && wr_hold_q.last) begin
         if (wr_hold_q.red) begin
@@ -348,6 +358,6 @@ module jm_vpu_out
   end
 
   assign busy = beat_valid || beat_head_valid || (line_mask_q != '0) || out_valid ||
-      red_head_valid || wr_hold_valid_q || drain_done || pp_done_valid || (red_mask_q != '0);
+      red_head_valid || wr_hold_valid_q || drain_done || drain_row_done || pp_done_valid || (red_mask_q != '0);
 
 endmodule

@@ -46,6 +46,7 @@ module tb_seq
   logic seq_vpu_drain_ready;
   jm_drain_t seq_vpu_drain;
   logic vpu_seq_done_valid;
+  logic vpu_seq_row_done;
   logic vpu_seq_idle;
 
   jm_seq #(
@@ -81,6 +82,7 @@ module tb_seq
       .seq_vpu_drain_ready(seq_vpu_drain_ready),
       .seq_vpu_drain      (seq_vpu_drain),
       .vpu_seq_done_valid (vpu_seq_done_valid),
+      .vpu_seq_row_done   (vpu_seq_row_done),
       .vpu_seq_idle       (vpu_seq_idle)
   );
 
@@ -401,18 +403,25 @@ module tb_seq
     end
   end
 
-  // post-processor stub, writes a pattern of C for each drained tile
+  // post-processor stub, writes C a row at a time and reports every row, the rows of C bound
+  // for memory are remembered until a store takes them
   jm_drain_t vpu_queue[$];
   tile_t vpu_tiles[$];
   int vpu_wait = 0;
+  int vpu_row = 0;
+  bit drained_rows[int];
   assign seq_vpu_drain_ready = (vpu_queue.size() < 2);
   assign vpu_seq_idle = (vpu_queue.size() == 0);
 
   always @(posedge clk) begin
     vpu_seq_done_valid <= 1'b0;
+    vpu_seq_row_done <= 1'b0;
     if (cmd_eng_abort) begin
       vpu_queue.delete();
       vpu_tiles.delete();
+      drained_rows.delete();
+      vpu_row = 0;
+      vpu_wait = 0;
     end else begin
       if (seq_vpu_drain_valid && seq_vpu_drain_ready) begin
         if (exp_tiles.size() == 0) begin
@@ -434,16 +443,27 @@ module tb_seq
           jm_drain_t drain;
           tile_t tile;
           int ob;
-          drain = vpu_queue.pop_front();
-          tile = vpu_tiles.pop_front();
+          int row_addr;
+          drain = vpu_queue[0];
+          tile = vpu_tiles[0];
           ob = out_bytes(drain.out.out_fmt);
-          for (int r = 0; r < tile.rows; r++)
-            for (int n = 0; n < tile.n_valid; n++)
-              for (int j = 0; j < ob; j++)
-                spad[(int'(drain.c_addr) + r * int'(drain.c_stride) + n * ob + j) % SPAD] =
-                    c_pattern(tile.batch, tile.m0 + r, tile.n0 + n, j);
-          vpu_seq_done_valid <= 1'b1;
-          vpu_wait = perf ? drain_cycles(drain) + 20 : $urandom_range(2, 40);
+          row_addr = (int'(drain.c_addr) + vpu_row * int'(drain.c_stride)) % SPAD;
+          for (int n = 0; n < tile.n_valid; n++)
+            for (int j = 0; j < ob; j++)
+              spad[(row_addr + n * ob + j) % SPAD] = c_pattern(tile.batch, tile.m0 + vpu_row,
+                                                               tile.n0 + n, j);
+          if (cur.c_mem) drained_rows[row_addr] = 1'b1;
+          vpu_seq_row_done <= 1'b1;
+          vpu_row++;
+          if (vpu_row == tile.rows) begin
+            void'(vpu_queue.pop_front());
+            void'(vpu_tiles.pop_front());
+            vpu_row = 0;
+            vpu_seq_done_valid <= 1'b1;
+            vpu_wait = perf ? 20 + C / cfg::LANES - 1 : $urandom_range(2, 40);
+          end else begin
+            vpu_wait = perf ? C / cfg::LANES - 1 : $urandom_range(0, 3);
+          end
         end else begin
           vpu_wait--;
         end
@@ -465,6 +485,15 @@ module tb_seq
       dma_queue.delete();
       dma_due.delete();
     end else begin
+      if (seq_dma_desc_valid && seq_dma_desc_ready && seq_dma_desc.store) begin
+        for (int r = 0; r < int'(seq_dma_desc.count1); r++) begin
+          int s;
+          s = (int'(seq_dma_desc.spad_addr) + r * int'(seq_dma_desc.spad_stride1)) % SPAD;
+          if (!drained_rows.exists(s))
+            fail($sformatf("store of scratchpad row %0h before the post-processor wrote it", s));
+          else drained_rows.delete(s);
+        end
+      end
       if (seq_dma_desc_valid && seq_dma_desc_ready) begin
         dma_queue.push_back(seq_dma_desc);
         if (perf) dma_due.push_back(request_due(seq_dma_desc));
@@ -604,6 +633,7 @@ module tb_seq
     int start_cycle = cyc;
     cur = random_command(index);
     for (int i = 0; i < SPAD - SPAD / 8; i++) spad[i] = 8'($urandom);
+    drained_rows.delete();
     expect_command(cur);
     requests = 0;
     error_at = -1;
@@ -648,6 +678,8 @@ module tb_seq
     if (exp_passes.size() != 0 || exp_tiles.size() != 0)
       fail($sformatf("command %0d left %0d passes and %0d tiles", index, exp_passes.size(),
                      exp_tiles.size()));
+    if (cur.c_mem && drained_rows.size() != 0)
+      fail($sformatf("command %0d left %0d rows of C not stored", index, drained_rows.size()));
     check_c(cur);
     stored_tiles++;
   endtask
@@ -707,6 +739,7 @@ module tb_seq
     cmd_eng_abort = 1'b0;
     feed_seq_row_launch = 1'b0;
     vpu_seq_done_valid = 1'b0;
+    vpu_seq_row_done = 1'b0;
     dma_seq_done_valid = 1'b0;
     dma_seq_done = '0;
     wait_cycles(4);
