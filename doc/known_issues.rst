@@ -13,13 +13,10 @@ Features not built
 
    * - Feature
      - State
-   * - Row-group C stores, and shorter last tiles without a resident A
-       (DR-10)
-     - Not built. A tile's C is stored from its staging buffer once the
-       post-processor has drained the whole tile. Only a matmul with a
-       resident A runs its last N tile in tiles of T_MIN rows, so in every
-       other matmul the last drain and store follow the last pass instead
-       of overlapping it.
+   * - Shorter last tiles without a resident A (DR-10)
+     - Not built. Only a matmul with a resident A runs its last N tile in
+       tiles of T_MIN rows, so in every other matmul the last drain and
+       store follow the last pass instead of overlapping it.
    * - make coverage, formal, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
@@ -84,7 +81,7 @@ Limits of what is built
      - In a trial run abc bmc3 took 11 seconds for cycle 10 and 89 seconds
        for cycle 11. The completion order is also checked in every
        simulation by ``jm_dma_chk``.
-   * - The command processor proof (``make formal-cmd``, task order) is
+   * - The command processor proofs (``make formal-cmd``, tasks order and stop) are
        bounded at 12 cycles, with an 8-slot ring, stand-ins for fetch,
        decode, the engines and the scoreboard, and OKAY on every write
        response.
@@ -93,14 +90,6 @@ Limits of what is built
        write errors are not explored, and an error drain with a younger
        command still in its engine is beyond the bound. ``jm_cmd_chk``
        asserts the same properties in every simulation.
-   * - A younger command whose descriptor left its engine queue before the
-       stop point was set is still taken by its engine after the failure
-       (``make formal-cmd``, task stop, fails at step 6).
-     - The descriptor register of ``jm_cmd_queue`` is not checked against
-       the stop point. The command is stopped by the drain and retires
-       CANCELLED, but a store can write memory first. This breaks the
-       rule that no younger command is dispatched once the failure is
-       known, and ``make formal-cmd`` fails until the register is checked.
    * - Decode accepts at most one command every two cycles.
      - A decode stage moves only into an empty stage, which keeps the
        ready path from dispatch short.
@@ -232,7 +221,8 @@ Timing
 
 ``make synth`` (outside CI, see ``syn/README.rst``) times every block
 and both tops at the ASAP7 slow corner against the 2.08 ns clock. Every
-block and both tops meet setup. The figures below were measured on the
+block and both tops meet setup at commit 36dce41, and the small top
+misses at commit 6c90cf9 (below). The figures below were measured on the
 RTL of commit 36dce41 with the synthesis scripts of commit 9356ea6,
 which add the special-function lane and the scoreboard as blocks. The
 figures are pre-layout, with ideal clocks and no wire delay, so they do
@@ -310,7 +300,17 @@ scoreboard gives the same figures. The scoreboard, now at the top's 26
 entries and 3 release ports, meets with 0.284 ns on the same path
 (13,172 cells, 1,886 um2). The small top of that commit fails to
 elaborate in synthesis (unroll limit in ``jm_feed_tpose``), which commit
-5622caa fixes. The tops have not been timed on a later commit.
+5622caa fixes.
+
+The small top of commit 6c90cf9, whose block sources are those of
+c78db7c, misses setup by 0.179 ns (2,612,787 cells, 448,306 um2). The
+failing path starts at the read pointer of the DMA read packer's output
+FIFO (``u_dma.u_rd.u_pack.u_out_fifo.rd_ptr_q``), passes the scratchpad
+grant and ends at the scale walk's block offset in the feeder
+(``u_feed.u_scale_walk.block_ofs_q``), where the grant drives a ripple
+chain of 15 OR cells, about 1.06 ns. It is the only failing unit, and
+the command processor is next at 0.165 ns. The large top has not been
+timed on that commit.
 
 The cells and area of a top include every block instance and the SRAM
 macros. The lane is timed with all 73 of its CORDIC stages, so the GELU

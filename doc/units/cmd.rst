@@ -78,7 +78,7 @@ The table has SB_ENTRIES (26) entries, SB_RESERVED (2) of them kept for the olde
 Dispatch
 --------
 
-The DMA queue (DMA_QUEUE_DEPTH, 4) holds loads and stores, the matmul queue (2) holds matmuls for the sequencer and the post-process queue (2) holds post-processes for the post-processor. Each queue moves its head into a descriptor register when ``sb_cmd_granted`` is set for the head's id, the register is free or being taken, and the head is older than the stop point. The register holds the descriptor until the engine takes it. A waiting head therefore holds no engine, and each queue keeps ring order while the three queues run independently. The DMA queue offers the next load while the current one runs, which keeps the DMA read channel busy across command boundaries.
+The DMA queue (DMA_QUEUE_DEPTH, 4) holds loads and stores, the matmul queue (2) holds matmuls for the sequencer and the post-process queue (2) holds post-processes for the post-processor. Each queue moves its head into a descriptor register when ``sb_cmd_granted`` is set for the head's id, the register is free or being taken, and the head is older than the stop point. The register holds the descriptor until the engine takes it. While a failure older than the held command is known, the register withdraws its valid, so no younger command enters an engine after the stop point is set, and the drain later sweeps it as CANCELLED. A waiting head therefore holds no engine, and each queue keeps ring order while the three queues run independently. The DMA queue offers the next load while the current one runs, which keeps the DMA read channel busy across command boundaries.
 
 Every engine reports its completions with the id. The completion clears the pending flag of the retirement entry and, one cycle later from a register, releases every range of the command. The DMA and the sequencer report a command only after their last scratchpad access, so the release needs no retirement.
 
@@ -169,12 +169,12 @@ The ring has 8 slots and RING_TAIL is fixed after reset. CMD_ID_W is 3, as in th
      - bounded proof, depth 12 cycles
    * - stop
      - abc bmc3
-     - fails at step 6
+     - bounded proof, depth 12 cycles
    * - cover
      - smtbmc yices
      - every cover reached within 12 cycles
 
-The stop task fails because a descriptor register is not checked against the stop point. A younger command that left its queue before the stop point was set is still taken by its engine, and is then stopped by the drain and swept as CANCELLED. The order task states the rule for queue heads only.
+The stop task covers the descriptor registers as well as the queue heads. A younger command that left its queue before the stop point was set stays in its register with its valid withdrawn, so the engine never takes it. ``jm_cmd_chk`` asserts the same rule in simulation.
 
 The covers reach a retirement through each engine, an error drain that ends at the latched tail, an abort that ends at the tail with a dispatched command not yet retired (step 11), and a new descriptor offered after a failure. An error drain with a younger command still in its engine needs more than 12 cycles and is not reached.
 

@@ -48,7 +48,9 @@ module jm_cmd_chk
     input logic                            cmd_aborting,
     input logic                            cmd_finish,
     input logic                            record_error,
-    input logic                 [SLOT_W-1:0] sweep_end
+    input logic                 [SLOT_W-1:0] sweep_end,
+    input logic                            cmd_stop,
+    input logic               [CMD_ID_W-1:0] cmd_stop_id
 );
 
   localparam int unsigned IDS = jm_cmd_pkg::RETIRE_DEPTH;
@@ -58,13 +60,14 @@ module jm_cmd_chk
     return id - oldest;
   endfunction
 
-  // descriptors held until taken, unless the engines are told to abort
-  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+  // descriptors held until taken, unless the engines are told to abort or a failure
+  // withdraws a younger one
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort || cmd_stop)
       cmd_dma_desc_valid && !cmd_dma_desc_ready |=> cmd_dma_desc_valid && $stable(
       cmd_dma_desc
   ))
   else $error("DMA descriptor dropped before ready");
-  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort || cmd_stop)
       cmd_seq_mm_valid && !cmd_seq_mm_ready |=> cmd_seq_mm_valid && $stable(
       cmd_seq_mm
   ))
@@ -78,11 +81,22 @@ module jm_cmd_chk
       cmd_axi_aw
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort || cmd_stop)
       cmd_vpu_pp_valid && !cmd_vpu_pp_ready |=> cmd_vpu_pp_valid && $stable(
       cmd_vpu_pp
   ))
   else $error("post-process descriptor dropped before ready");
+
+  // nothing younger than a known failure is offered to an engine
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_stop && cmd_dma_desc_valid |-> age(cmd_dma_desc.job.id, rq_rd) < age(cmd_stop_id, rq_rd))
+  else $error("DMA descriptor of id %0d offered behind a failure", cmd_dma_desc.job.id);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_stop && cmd_seq_mm_valid |-> age(cmd_seq_mm.job.id, rq_rd) < age(cmd_stop_id, rq_rd))
+  else $error("matmul descriptor of id %0d offered behind a failure", cmd_seq_mm.job.id);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_stop && cmd_vpu_pp_valid |-> age(cmd_vpu_pp.job.id, rq_rd) < age(cmd_stop_id, rq_rd))
+  else $error("post-process descriptor of id %0d offered behind a failure", cmd_vpu_pp.job.id);
 
   // a descriptor reaches its engine only while its command is granted
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)

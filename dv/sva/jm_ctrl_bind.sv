@@ -97,5 +97,7 @@ bind jm_cmd jm_cmd_chk u_cmd_chk (
     .cmd_aborting      (aborting_q),
     .cmd_finish        (state_q == 2'd3),
     .record_error      (rec_error_q),
-    .sweep_end         (sweep_end_q)
+    .sweep_end         (sweep_end_q),
+    .cmd_stop          (stop_q),
+    .cmd_stop_id       (stop_id_q)
 );

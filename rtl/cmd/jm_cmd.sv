@@ -427,10 +427,14 @@ module jm_cmd
 
   assign dispatch_run = (state_q == ST_RUN) && !abort_req_q && !eng_abort_q;
 
+  logic [ENGINES-1:0][CMD_ID_W-1:0] queue_out_id;
+  logic [ENGINES-1:0] queue_out_allowed;
+
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
       queue_allowed[e] = dispatch_run &&
           (!stop_q || age(queue_head_id[e], rq_rd_q) < age(stop_id_q, rq_rd_q));
+      queue_out_allowed[e] = !stop_q || age(queue_out_id[e], rq_rd_q) < age(stop_id_q, rq_rd_q);
     end
   end
 
@@ -447,6 +451,8 @@ module jm_cmd
       .head_id     (queue_head_id[ENGINE_DMA]),
       .head_allowed(queue_allowed[ENGINE_DMA]),
       .granted     (sb_cmd_granted),
+      .out_id      (queue_out_id[ENGINE_DMA]),
+      .out_allowed (queue_out_allowed[ENGINE_DMA]),
       .eng_valid   (cmd_dma_desc_valid),
       .eng_ready   (cmd_dma_desc_ready),
       .eng_desc    (cmd_dma_desc)
@@ -465,6 +471,8 @@ module jm_cmd
       .head_id     (queue_head_id[ENGINE_MM]),
       .head_allowed(queue_allowed[ENGINE_MM]),
       .granted     (sb_cmd_granted),
+      .out_id      (queue_out_id[ENGINE_MM]),
+      .out_allowed (queue_out_allowed[ENGINE_MM]),
       .eng_valid   (cmd_seq_mm_valid),
       .eng_ready   (cmd_seq_mm_ready),
       .eng_desc    (cmd_seq_mm)
@@ -483,6 +491,8 @@ module jm_cmd
       .head_id     (queue_head_id[ENGINE_PP]),
       .head_allowed(queue_allowed[ENGINE_PP]),
       .granted     (sb_cmd_granted),
+      .out_id      (queue_out_id[ENGINE_PP]),
+      .out_allowed (queue_out_allowed[ENGINE_PP]),
       .eng_valid   (cmd_vpu_pp_valid),
       .eng_ready   (cmd_vpu_pp_ready),
       .eng_desc    (cmd_vpu_pp)

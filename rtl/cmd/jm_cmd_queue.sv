@@ -18,6 +18,10 @@ module jm_cmd_queue
     input  logic                head_allowed,
     input  logic [     IDS-1:0] granted,
 
+    // descriptor register, withdrawn while a failure older than it is known
+    output logic [CMD_ID_W-1:0] out_id,
+    input  logic                out_allowed,
+
     output logic  eng_valid,
     input  logic  eng_ready,
     output desc_t eng_desc
@@ -52,7 +56,7 @@ module jm_cmd_queue
   // the head leaves only when granted, so a waiting command holds no engine
   assign head_id = head.job.id;
   assign head_go = head_valid && head_allowed && granted[head.job.id] && !flush &&
-      (!out_valid_q || eng_ready);
+      (!out_valid_q || (eng_valid && eng_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,7 +65,7 @@ module jm_cmd_queue
       out_valid_q <= 1'b0;
     end else if (head_go) begin
       out_valid_q <= 1'b1;
-    end else if (eng_ready) begin
+    end else if (eng_valid && eng_ready) begin
       out_valid_q <= 1'b0;
     end
   end
@@ -72,7 +76,8 @@ module jm_cmd_queue
     end
   end
 
-  assign eng_valid = out_valid_q;
-  assign eng_desc  = out_q;
+  assign out_id = out_q.job.id;
+  assign eng_valid = out_valid_q && out_allowed;
+  assign eng_desc = out_q;
 
 endmodule
