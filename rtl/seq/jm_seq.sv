@@ -437,7 +437,8 @@ module jm_seq
   logic drain_vpu_fire;
   logic track_push_ready;
   logic track_valid;
-  jm_seq_track_t track_head;
+  jm_seq_tile_t track_in;
+  jm_seq_tile_t track_head;
   logic track_pop;
 
   assign tile_room = drain_push_ready && track_push_ready && (store_room || !tile_track.c_mem);
@@ -485,8 +486,12 @@ module jm_seq
   end
 
   // tiles waiting for their post-processor done
+  assign track_in.job = tile_track.job;
+  assign track_in.cmd_last = tile_track.cmd_last;
+  assign track_in.c_mem = tile_track.c_mem;
+
   jm_fifo #(
-      .T    (jm_seq_track_t),
+      .T    (jm_seq_tile_t),
       .DEPTH(TRACK_DEPTH)
   ) u_track_fifo (
       .clk      (clk),
@@ -494,7 +499,7 @@ module jm_seq
       .flush    (abort),
       .in_valid (tile_push),
       .in_ready (track_push_ready),
-      .in_data  (tile_track),
+      .in_data  (track_in),
       .out_valid(track_valid),
       .out_ready(track_pop),
       .out_data (track_head),

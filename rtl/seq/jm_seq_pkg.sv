@@ -68,13 +68,20 @@ package jm_seq_pkg;
     logic [9:0] rows;
   } jm_seq_store_t;
 
-  // tile waiting for its post-processor done
+  // drained tile with its C store
   typedef struct packed {
     jm_job_t job;
     logic cmd_last;
     logic c_mem;
     jm_seq_store_t store;
   } jm_seq_track_t;
+
+  // tile waiting for its post-processor done
+  typedef struct packed {
+    jm_job_t job;
+    logic cmd_last;
+    logic c_mem;
+  } jm_seq_tile_t;
 
   // kind of each descriptor in the sequencer's DMA queue
   typedef struct packed {
