@@ -55,7 +55,7 @@ module jm_feed_walk
   logic pair_upper_q;
   addr_t data_ofs_q;
   logic [4:0] block_q;
-  addr_t block_ofs_q;
+  addr_t block_ofs;
 
   logic [4:0] data_blocks;
   logic scale_left;
@@ -103,7 +103,9 @@ module jm_feed_walk
   // data rows, split passes alternate row r with row r + R, and each further
   // block of a transposed pass starts one line on
   assign upper_ofs = addr_t'({pass_data_stride, ROWS_LOG2'(0)});
-  assign data_addr = pass_data_addr + block_ofs_q + data_ofs_q + (pair_upper_q ? upper_ofs : '0);
+  // the block offset is the block count in lines, so no offset adder sits behind the grant
+  assign block_ofs = addr_t'({block_q, LINE_OFS_W'(0)});
+  assign data_addr = pass_data_addr + block_ofs + data_ofs_q + (pair_upper_q ? upper_ofs : '0);
   assign pair_has_upper = (pair_row_q + dim_t'(ROWS)) < pass_data_lines;
 
   always_comb begin
@@ -161,7 +163,6 @@ module jm_feed_walk
       pair_upper_q <= 1'b0;
       data_ofs_q <= '0;
       block_q <= '0;
-      block_ofs_q <= '0;
     end else if (flush || pass_done) begin
       item_q <= '0;
       second_q <= 1'b0;
@@ -171,7 +172,6 @@ module jm_feed_walk
       pair_upper_q <= 1'b0;
       data_ofs_q <= '0;
       block_q <= '0;
-      block_ofs_q <= '0;
     end else if (scale_active) begin
       if (fire) begin
         second_q <= need_first && straddle;
@@ -186,7 +186,6 @@ module jm_feed_walk
       pair_upper_q <= 1'b0;
       data_ofs_q <= '0;
       block_q <= block_q + 1'b1;
-      block_ofs_q <= block_ofs_q + addr_t'(jm_spad_line_bytes(BUILD));
     end else if (fire) begin
       line_q <= line_q + 1'b1;
       if (pass_data_interleave && !pair_upper_q && pair_has_upper) begin
