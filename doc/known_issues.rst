@@ -386,22 +386,27 @@ Verification
        ``cvt_dr7_u8_sum`` run the full K with operands in memory and pass
        on the small build.
    * - Surviving mutants
-     - Five of the 44 mutants in ``dv/mutants/table.csv`` survive their
+     - Six of the 48 mutants in ``dv/mutants/table.csv`` survive their
        targets in ``make mutants``. Four of them (17, 31, 37 and 40) are
        proved equivalent to the design by ``make mutants-equiv``, which
        runs inside ``make mutants``. Mutant 30 is waived without a proof:
        it keeps the drop flag of a read only while abort is held, which
        the abort handshake of the command processor guarantees, and a
-       module-level proof cannot see that protocol.
+       module-level proof cannot see that protocol. Mutant 47 is waived
+       without a proof: it rounds the stored length of an E2M1 row down
+       instead of up, and ``make test-seq`` draws no E2M1 command, so an
+       odd E2M1 row is never staged there. The sequencer testbench needs
+       E2M1 commands with odd lengths to catch it.
    * - Mutant rows whose lines moved
      - Later changes moved the lines of rows 8, 13 to 16, 18, 21, 22 and
        27 to 30, and ``run.py`` finds each by its text. The text of rows
        8, 13, 14 and 15 now stands on two to seven lines of its file, and
        the line nearest the drawn line number is mutated, which may not
        be the line that was drawn. Mutant 15, a known survivor before,
-       is killed at the line chosen now. Rows 23 and 25 left the table
-       because the post-processor was rebuilt and their lines are gone
-       (``dv/mutants/retired.csv``). No new rows were drawn for it.
+       is killed at the line chosen now. Rows 1, 8, 23 and 25 left the
+       table because their lines are gone (``dv/mutants/retired.csv``).
+       No new rows were drawn for the rebuilt post-processor, feeder
+       buffers or DMA intake.
    * - Round-robin order among the scratchpad's non-feeder ports
      - Only the wait bound is checked, not the order itself.
    * - Subnormal block sums

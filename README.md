@@ -49,14 +49,15 @@ a completion record for each.
 | AXI4 master with per-requester IDs, 64 reads and 32 writes outstanding | built |
 | DMA loads and stores of one to three dimensions, byte-unaligned, 1 beat per cycle | built, unit testbench on both builds |
 | Banked scratchpad, XOR bank hash, per-bank arbitration with a wait bound, read-merge-write | built, unit testbench on both builds |
-| INT8, FP8 (E4M3, E5M2, mixed) and FP4 (E2M1) matmul with E8M0 block scales, operands in the scratchpad | built, tested at the top level (both builds) |
+| INT8, FP8 (E4M3, E5M2, mixed) and FP4 (E2M1) matmul with E8M0 block scales | built, tested at the top level (both builds) |
 | Exact 32-element block sums rounded once to FP32, FP32 accumulation in ascending K | built, tested at the top level against the model, ml-dtypes and SoftFloat |
 | Output conversion to FP32, BF16, E4M3, E5M2, INT8 or raw INT32 with channel scale, bias and overflow mode | built, tested at the top level (small build) |
 | Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax | built, tested at the top level (small build) |
 | Special-function unit: exp, tanh, sigmoid, GELU, SiLU, reciprocal, reciprocal square root (CORDIC) | built, unit testbench on both lane counts, accuracy sweep |
 | Region scoreboard (`jm_sb`) | built with its unit testbench and proofs, in the command processor |
 | Concurrent engine commands, pipelined completion records | built, tested at the top level (small build) and in the control testbench (both builds) |
-| Operands in memory, batching, transposes | not built |
+| Matmul operands A, B and C in memory through a double-buffered staging region, batches, C stored in 64-row groups behind the drain | built, tested at the top level (small build; large build see below) and in the sequencer testbench (both builds) |
+| Transposed A (double-buffered transpose buffer) and transposed B (column-wise weight load) for every format | built, tested at the top level (small build) and in the feeder testbench (both builds) |
 
 `doc/known_issues.rst` lists every missing feature, every test that fails or
 cannot run, and every missed target.
