@@ -32,6 +32,9 @@ module jm_acc
   localparam int unsigned COLS = jm_array_dim(BUILD);
   localparam int unsigned PAIRS = COLS / 2;
   localparam int unsigned DRAIN_DEPTH = 2;
+  // a row launched up to the first abort cycle reaches column 0 ARRAY_LAT + 7 cycles later
+  localparam int unsigned ABORT_FLUSH = cfg::ARRAY_LAT + 8;
+  localparam int unsigned ABORT_AGE_W = $clog2(ABORT_FLUSH + 1);
 
   typedef cfg::drain_row_t drain_row_t;
 
@@ -51,6 +54,8 @@ module jm_acc
   logic upd_arriving;
   logic upd_in_flight;
   logic abort_clear;
+  logic [ABORT_AGE_W-1:0] abort_age_q;
+  logic abort_flushed;
 
   logic [ACC_HALVES-1:0] owned_q;
   logic [ACC_HALVES-1:0] marker_q;
@@ -119,7 +124,23 @@ module jm_acc
   end
 
   assign upd_in_flight = upd_arriving || (slice_busy != '0);
-  assign abort_clear = cmd_eng_abort && !upd_in_flight;
+
+  // abort flush
+  // Rows still inside the array are not visible on the ports, so an owned half is cleared only
+  // after the last row launched before the abort has had time to reach column 0. With no half
+  // owned no row can be in flight, and the abort completes at once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_age_q <= '0;
+    end else if (!cmd_eng_abort) begin
+      abort_age_q <= '0;
+    end else if (!abort_flushed) begin
+      abort_age_q <= abort_age_q + 1'b1;
+    end
+  end
+
+  assign abort_flushed = (owned_q == '0) || (abort_age_q == ABORT_AGE_W'(ABORT_FLUSH));
+  assign abort_clear = cmd_eng_abort && abort_flushed && !upd_in_flight;
 
   // tile end seen at the write port of the last column, column C/2 - 1 for
   // split rows because they leave the right half of the array empty
@@ -276,6 +297,6 @@ module jm_acc
   assign acc_vpu_row_valid = out_valid_q;
 
   assign acc_seq_idle = !upd_in_flight && !drain_head_valid && !running_q && !held_q
-      && !out_valid_q;
+      && !out_valid_q && (!cmd_eng_abort || abort_flushed);
 
 endmodule
