@@ -229,7 +229,9 @@ The state of every test is in ``dv/tests/README.rst``.
        later matmul needing that half waits forever.
      - On abort or error drain, once the accumulator pipeline is empty,
        pending drains are cancelled and both halves released before idle
-       is reported.
+       is reported. While a half is owned, the release also waits
+       ARRAY_LAT + 8 cycles from the start of the abort, so that rows
+       already launched into the array reach the accumulator first.
      - ``make test-acc`` (six mid-tile aborts); top-level
        ``abort_matmul`` and ``dr18_abort_mid_tile`` (aborts at a quarter,
        a half and three quarters of the first tile, small build)

@@ -120,6 +120,14 @@ Limits of what is built
        (31,084 cells). The worst path runs from the group walk's N count
        through the prefetch descriptor to the DMA port, inside the 0.52 ns
        output delay of the SDC.
+   * - The accumulator's abort wait (ABORT_FLUSH, ARRAY_LAT + 8 cycles)
+       is a constant that matches the launch-to-column-0 latency of the
+       array and reduction.
+     - No assertion checks that the array is empty when the halves are
+       released. A change of the array or reduction latency must change
+       the constant with it. The release race it closes was found on the
+       large build (``random_ring_errors``, seed 2323) and exists on the
+       small build with a 16-cycle window.
    * - The accumulator's drain relies on the register-file macro holding
        its read data until the next read.
      - The team's model of fakeregfile_128x64 holds it. This must be
