@@ -375,11 +375,21 @@ Verification
        TOP_BUILDS=large`` took 18 minutes to build and 18 more to run
        ``top_large.list`` three tests at a time, with a peak of 6.6 GB
        (9.9 GB together with ``.ci/run``). The large model simulates a few
-       hundred cycles per second. The last run of ``make test-top-large``,
+       hundred cycles per second. An earlier run of ``make test-top-large``,
        on the tree after the control testbench and column reduction
-       changes, passed 74 tests with 16 known failures and no failure, and
-       the NumPy, SoftFloat and conversion checks passed (141 GEMMs,
-       1,366,491 block roundings). The large PE column is a Verilator
+       changes, passed 74 tests with 16 known failures and no failure. The
+       last full run, on commit c78db7c (concurrent commands, operands in
+       memory, batches and transposes), passed 98 tests and failed 2:
+       ``random_ring_errors`` hit the accumulator's abort release race,
+       fixed since in ``jm_acc`` and passing on the large build at the
+       same seed, and ``abort_every_engine`` does not reach its abort case
+       on the large build (``known_failures.txt``). Commit 1b764d8 was run
+       on the large build only through 21 memory, transpose, error and
+       concurrency tests of ``top_large.list``, and the three RTL commits
+       after it (feeder walker offset, sequencer tile queue, accumulator
+       abort wait) not at all beyond ``random_ring_errors`` and
+       ``abort_idle``. The NumPy, SoftFloat and conversion checks of the
+       earlier run passed (141 GEMMs, 1,366,491 block roundings). The large PE column is a Verilator
        hierarchical block through ``jm_pe_col_large``, a wrapper without
        parameters, because Verilator rebuilds a parameterized hierarchical
        block inside its parent. CI runs the top-level tests and the array
@@ -514,20 +524,24 @@ Targets
        results bounds the tiles.
    * - 80% with operands from memory at 200-cycle latency, small build
      - Met. ``make perf PERF_BUILDS=small`` measured 87.0% (ACTIVE 524,288
-       in 602,926 cycles) on commit dedc307 for the 512 x 512 x 512 INT8
+       in 602,926 cycles) on commit dedc307, and 87.2% (601,138 cycles)
+       with the row-group C stores of commit d62d956, for the 512 x 512 x 512 INT8
        GEMM with A, B and C in memory, INT8 C and the whole scratchpad as
        staging region (``gemm_512_memory``).
    * - 80% with operands from memory at 200-cycle latency, large build
-     - Not measured on the design. ``make perf PERF_BUILDS=large`` runs
-       ``gemm_512_memory`` with a 1,023 KiB staging region, and has not
-       been run since the sequencer was built. ``make seq-rate``
-       estimates the sequencer's schedule against timing stand-ins
-       (doc/units/seq.rst):
-       on the large build 85.3% with A, B and C in memory and a 1,023 KiB
-       staging region, 90.1% with C in the scratchpad and 512 KiB, and 49%
-       with 256 KiB, where A cannot stay resident. On the small build it
-       estimates 88.1% with a 255 KiB region and 57% to 60% with 64 or
-       128 KiB.
+     - Missed. ``make perf PERF_BUILDS=large`` measured 73.0% (ACTIVE
+       32,768 in 44,883 cycles) on commit 1b764d8 for
+       ``gemm_512_memory`` (A, B and C in memory, INT8 C, a 1,023 KiB
+       staging region). Two designs were measured against it: the
+       sequencer with a resident A, B panels and whole-tile C stores, and
+       the same with C stored in 64-row groups behind the drain (commit
+       d62d956). ``make seq-rate`` estimates 89.4% for that schedule
+       against timing stand-ins (doc/units/seq.rst), so about 8,000
+       cycles are lost outside what the stand-ins model: the real DMA
+       and scratchpad arbitration behind the first A and B panels, and
+       the prefetch of 64-byte B rows, are the likely places. It estimates
+       49% with a 256 KiB region, where A cannot stay resident, and on
+       the small build 57% to 60% with 64 or 128 KiB.
    * - 90% on a reduced 256 x 128 x 256 INT8 GEMM with INT32 C, small
        build (not the target)
      - 96.3% (ACTIVE 32,768 in 34,016 cycles of the matmul alone),
