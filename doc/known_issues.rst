@@ -320,6 +320,19 @@ chain of 15 OR cells, about 1.06 ns. It is the only failing unit, and
 the command processor is next at 0.165 ns. The large top has not been
 timed on that commit.
 
+Commit 2b6ed60 replaces the scale walk's block offset register by the
+block count in lines, which removes that chain. The small top of commit
+6c90cf9 with the walker of 2b6ed60 still misses, by 0.142 ns (903,352
+cells outside the blocks), on the same start point through the
+scratchpad grant into the activation walk's line count
+(``u_feed.u_act_walk.line_q``). The cause is common to every walker:
+the grant, reached after about 1.16 ns through the DMA read FIFO and the
+scratchpad arbitration, enables the walkers' counters in the same
+cycle. A fix registers the walkers' request decision or shortens the
+arbitration path, and was not made. The commits after 2b6ed60 change
+the sequencer, post-processor, command processor and accumulator, and
+have not been synthesized.
+
 The cells and area of a top include every block instance and the SRAM
 macros. The lane is timed with all 73 of its CORDIC stages, so the GELU
 and k ln2 multipliers of the argument reduction and the rounding
