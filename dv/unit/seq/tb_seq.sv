@@ -541,6 +541,17 @@ module tb_seq
 
   always @(posedge clk) cyc++;
 
+  // cycle watchdog, so that a hang fails the run instead of running into the wall clock
+  localparam int WATCHDOG_CYCLES = 20_000_000;
+
+  always @(posedge clk) begin
+    if (cyc >= WATCHDOG_CYCLES) begin
+      $display("ERROR cycle %0d: watchdog, the run did not end", cyc);
+      $display("FAIL tb_seq");
+      $finish;
+    end
+  end
+
   // command placement
   function automatic jm_mm_desc_t random_command(int index);
     jm_mm_desc_t mm = '0;
