@@ -513,8 +513,12 @@ Targets
    * - Target
      - State
    * - ``make ci`` within ten minutes on 8 cores
-     - Missed. On a fresh clone with an empty HOME, ``.ci/run`` passed in
-       946 s (about 16 minutes) on an 8-core machine that was also
+     - Met once and missed under load. ``.ci/run`` passed in 584 s on
+       commit 36dce41. On commit cb02211, with the sequencer, scoreboard
+       and transposes and on a machine that also ran a synthesis and the
+       large-build tests, lint passed after 175 s, elab after 1,418 s and
+       test after 2,190 s. Before that, on a fresh clone with an empty
+       HOME, ``.ci/run`` passed in 946 s (about 16 minutes) on an 8-core machine that was also
        building and running the large-build top-level tests and a
        synthesis run. Counted from the start of make, lint passed after
        178 s, elab after 245 s, mutants after 906 s and test after 946 s.
