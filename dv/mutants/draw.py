@@ -48,7 +48,9 @@ def main():
     parser.add_argument("--count", type=int, required=True, help="lines to draw per kind")
     parser.add_argument("--seed", required=True)
     parser.add_argument("--table", default="dv/mutants/table.csv")
+    parser.add_argument("--files", default="", help="comma-separated RTL files to draw from, empty for every file of the units")
     args = parser.parse_args()
+    files = set(filter(None, args.files.split(",")))
 
     table = Path(args.table)
     existing = list(csv.DictReader(table.open())) if table.exists() else []
@@ -59,6 +61,8 @@ def main():
     for spec in args.units.split(","):
         unit, kind, test = spec.split(":")
         for path in sorted(Path("rtl", unit).glob("*.sv")):
+            if files and str(path) not in files:
+                continue
             for number, text, old, new in candidates(path):
                 if (str(path), str(number)) not in taken:
                     pool.setdefault(kind, []).append(
