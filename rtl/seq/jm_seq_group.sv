@@ -34,6 +34,8 @@ module jm_seq_group
 
   typedef enum logic [2:0] {
     GROUP_IDLE,
+    GROUP_BASE,
+    GROUP_TILE,
     GROUP_NEXT,
     GROUP_A,
     GROUP_B,
@@ -64,6 +66,13 @@ module jm_seq_group
   spad_addr_t b_scale_n_step_q;
   spad_addr_t scale_k_step_q;
 
+  // height and M steps of the current tile
+  log_t height_log2_q;
+  mem_addr_t a_tile_step_q;
+  mem_addr_t c_tile_step_q;
+  spad_addr_t a_scale_tile_step_q;
+  spad_addr_t a_res_tile_step_q;
+
   // loop positions, batch outermost, then N tile, M tile and K group
   dim_t batch_left_q;
   dim_t n_left_q;
@@ -91,7 +100,8 @@ module jm_seq_group
 
   logic first_n;
   logic k_first;
-  logic sub_tile;
+  logic sub_base;
+  logic halve;
   logic a_request;
   logic b_request;
   logic staged;
@@ -100,10 +110,6 @@ module jm_seq_group
   logic batch_end;
   logic [1:0] a_need;
   logic [1:0] a_release;
-  mem_addr_t a_m_step;
-  mem_addr_t c_m_step;
-  spad_addr_t a_scale_m_step;
-  spad_addr_t a_res_m_step;
   dim_t tile_rows;
   dim_t n_tile;
   kg_t group_elems;
@@ -119,16 +125,15 @@ module jm_seq_group
 
   assign fp4 = (cmd.a_fmt == FMT_E2M1);
 
-  // with a resident A the first N tile runs in sub-tiles behind the arriving rows, and the last
-  // one too when B needs no new reads, so that the last drain and store are short
+  // With a resident A the first N tile runs in sub-tiles behind the arriving rows. In the last
+  // N tile a tile is half as high as the one before it while less than two tiles of M are left,
+  // so that each drain fits under the next tile's passes and the last drain is short.
   assign first_n = (n_left_q == cmd.n);
   assign k_first = (k_left_q == cmd.k);
-  assign sub_tile = plan.resident && (first_n || (n_last && (plan.b_panel || !cmd.b_mem)));
-  assign tile_rows = dim_t'(1) << (sub_tile ? plan.sub_log2 : plan.tile_log2);
-  assign a_m_step = sub_tile ? a_m_step_sub_q : a_m_step_q;
-  assign c_m_step = sub_tile ? c_m_step_sub_q : c_m_step_q;
-  assign a_scale_m_step = sub_tile ? a_scale_m_step_sub_q : a_scale_m_step_q;
-  assign a_res_m_step = sub_tile ? a_res_m_step_sub_q : a_res_m_step_q;
+  assign sub_base = plan.resident && first_n;
+  assign halve = n_last && (m_left_q < (dim_t'(2) << height_log2_q))
+      && (height_log2_q > plan.floor_log2);
+  assign tile_rows = dim_t'(1) << height_log2_q;
   assign n_tile = dim_t'(1) << plan.n_log2;
   assign group_elems = kg_t'(1) << plan.group_log2;
   assign rows = (m_left_q > tile_rows) ? tile_rows : m_left_q;
@@ -229,6 +234,29 @@ module jm_seq_group
     group.k_len = k_len;
   end
 
+  // tile height, from T or T_MIN at the start of each N tile, then halved in the last one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      height_log2_q <= '0;
+      a_tile_step_q <= '0;
+      c_tile_step_q <= '0;
+      a_scale_tile_step_q <= '0;
+      a_res_tile_step_q <= '0;
+    end else if (state_q == GROUP_BASE) begin
+      height_log2_q <= sub_base ? plan.sub_log2 : plan.tile_log2;
+      a_tile_step_q <= sub_base ? a_m_step_sub_q : a_m_step_q;
+      c_tile_step_q <= sub_base ? c_m_step_sub_q : c_m_step_q;
+      a_scale_tile_step_q <= sub_base ? a_scale_m_step_sub_q : a_scale_m_step_q;
+      a_res_tile_step_q <= sub_base ? a_res_m_step_sub_q : a_res_m_step_q;
+    end else if (state_q == GROUP_TILE && halve) begin
+      height_log2_q <= height_log2_q - log_t'(1);
+      a_tile_step_q <= a_tile_step_q >> 1;
+      c_tile_step_q <= c_tile_step_q >> 1;
+      a_scale_tile_step_q <= a_scale_tile_step_q >> 1;
+      a_res_tile_step_q <= a_res_tile_step_q >> 1;
+    end
+  end
+
   // steps, fixed when the walk starts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,7 +334,7 @@ module jm_seq_group
       unique case (state_q)
         GROUP_IDLE: begin
           if (start) begin
-            state_q <= GROUP_NEXT;
+            state_q <= GROUP_BASE;
             a_slot_q <= 1'b0;
             b_slot_q <= 1'b0;
             a_res_row_q <= plan.a_slot[0];
@@ -331,6 +359,10 @@ module jm_seq_group
             b_scale_pos_q <= cmd.b_scale_addr;
           end
         end
+
+        GROUP_BASE: state_q <= GROUP_TILE;
+
+        GROUP_TILE: state_q <= GROUP_NEXT;
 
         GROUP_NEXT: begin
           if (!staged && group_ready && !stop) begin
@@ -371,19 +403,21 @@ module jm_seq_group
               a_scale_pos_q <= a_scale_pos_q + scale_k_step_q;
               b_scale_pos_q <= b_scale_pos_q + scale_k_step_q;
             end else if (!m_last) begin
+              state_q <= GROUP_TILE;
               k_left_q <= cmd.k;
               m_left_q <= m_left_q - tile_rows;
-              a_row_q <= a_row_q + a_m_step;
-              a_pos_q <= a_row_q + a_m_step;
-              a_res_row_q <= a_res_row_q + a_res_m_step;
-              a_res_pos_q <= a_res_row_q + a_res_m_step;
+              a_row_q <= a_row_q + a_tile_step_q;
+              a_pos_q <= a_row_q + a_tile_step_q;
+              a_res_row_q <= a_res_row_q + a_res_tile_step_q;
+              a_res_pos_q <= a_res_row_q + a_res_tile_step_q;
               b_panel_pos_q <= '0;
               b_pos_q <= b_col_q;
-              c_pos_q <= c_pos_q + c_m_step;
-              a_scale_row_q <= a_scale_row_q + a_scale_m_step;
-              a_scale_pos_q <= a_scale_row_q + a_scale_m_step;
+              c_pos_q <= c_pos_q + c_tile_step_q;
+              a_scale_row_q <= a_scale_row_q + a_scale_tile_step_q;
+              a_scale_pos_q <= a_scale_row_q + a_scale_tile_step_q;
               b_scale_pos_q <= b_scale_col_q;
             end else if (!n_last) begin
+              state_q <= GROUP_BASE;
               k_left_q <= cmd.k;
               m_left_q <= cmd.m;
               n_left_q <= n_left_q - n_tile;
@@ -401,6 +435,7 @@ module jm_seq_group
               b_scale_col_q <= b_scale_col_q + b_scale_n_step_q;
               b_scale_pos_q <= b_scale_col_q + b_scale_n_step_q;
             end else if (!batch_last) begin
+              state_q <= GROUP_BASE;
               k_left_q <= cmd.k;
               m_left_q <= cmd.m;
               n_left_q <= cmd.n;

@@ -131,6 +131,7 @@ module tb_seq
   int resident_commands = 0;
   int error_commands = 0;
   int abort_commands = 0;
+  int ramp_tiles = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -145,8 +146,25 @@ module tb_seq
     return (BUILD == JM_BUILD_SMALL) && (mm.a_fmt == FMT_E4M3 || mm.a_fmt == FMT_E5M2);
   endfunction
 
+  function automatic bit fp4(jm_mm_desc_t mm);
+    return mm.a_fmt == FMT_E2M1;
+  endfunction
+
   function automatic int k_pass(jm_mm_desc_t mm);
-    return split_mode(mm) ? 2 * R : R;
+    return (split_mode(mm) || fp4(mm)) ? 2 * R : R;
+  endfunction
+
+  // bytes of a stored row of count elements, and the byte that holds element index
+  function automatic int row_bytes(jm_mm_desc_t mm, int count);
+    return fp4(mm) ? (count + 1) / 2 : count;
+  endfunction
+
+  function automatic int elem_byte(jm_mm_desc_t mm, int index);
+    return fp4(mm) ? index / 2 : index;
+  endfunction
+
+  function automatic int line_round(int bytes);
+    return (bytes + LINE - 1) / LINE * LINE;
   endfunction
 
   function automatic int n_tile(jm_mm_desc_t mm);
@@ -161,8 +179,12 @@ module tb_seq
   function automatic longint need(jm_mm_desc_t mm, int t, int g);
     longint total = 0;
     int kg = g * k_pass(mm);
-    if (mm.a_mem) total += mm.a_trans ? kg * at_least_line(t) : t * at_least_line(kg);
-    if (mm.b_mem) total += mm.b_trans ? n_tile(mm) * at_least_line(kg) : kg * at_least_line(n_tile(mm));
+    if (mm.a_mem)
+      total += mm.a_trans ? kg * at_least_line(row_bytes(mm, t)) :
+          t * at_least_line(row_bytes(mm, kg));
+    if (mm.b_mem)
+      total += mm.b_trans ? n_tile(mm) * at_least_line(row_bytes(mm, kg)) :
+          kg * at_least_line(row_bytes(mm, n_tile(mm)));
     if (mm.c_mem) total += t * at_least_line(n_tile(mm) * out_bytes(mm.out.out_fmt));
     return 2 * total;
   endfunction
@@ -173,22 +195,13 @@ module tb_seq
     int m_pow = 1;
     int pick = 0;
     if (!mm.a_mem || mm.a_trans) return 0;
-    whole = longint'(mm.m) * ((int'(mm.k) + LINE - 1) / LINE * LINE);
+    whole = longint'(mm.m) * line_round(row_bytes(mm, int'(mm.k)));
     while (m_pow < int'(mm.m)) m_pow *= 2;
     mm.a_mem = 0;
     for (int c = TILE_MIN; c <= ACC_HALF_ROWS; c *= 2)
       if (whole + need(mm, c, 1) <= longint'(mm.staging_bytes) && (c == TILE_MIN || c <= m_pow))
         pick = c;
     return pick;
-  endfunction
-
-  // B held for a whole N tile, only needed here beside a resident A
-  function automatic bit b_panel(jm_mm_desc_t mm, int t);
-    longint whole = longint'(mm.m) * ((int'(mm.k) + LINE - 1) / LINE * LINE);
-    longint panel = mm.b_trans ? longint'(n_tile(mm)) * ((int'(mm.k) + LINE - 1) / LINE * LINE)
-                               : longint'(mm.k) * at_least_line(n_tile(mm));
-    longint c_bytes = mm.c_mem ? 2 * t * at_least_line(n_tile(mm) * out_bytes(mm.out.out_fmt)) : 0;
-    return mm.b_mem && whole + c_bytes + 2 * panel <= longint'(mm.staging_bytes);
   endfunction
 
   function automatic int tile_rows(jm_mm_desc_t mm);
@@ -205,12 +218,14 @@ module tb_seq
 
   function automatic longint a_source(jm_mm_desc_t mm, int batch, int m, int k);
     longint base = longint'(mm.a_addr) + longint'(batch) * longint'(mm.a_batch_stride);
-    return mm.a_trans ? base + longint'(k) * mm.a_stride + m : base + longint'(m) * mm.a_stride + k;
+    return mm.a_trans ? base + longint'(k) * mm.a_stride + elem_byte(mm, m) :
+        base + longint'(m) * mm.a_stride + elem_byte(mm, k);
   endfunction
 
   function automatic longint b_source(jm_mm_desc_t mm, int batch, int k, int n);
     longint base = longint'(mm.b_addr) + longint'(batch) * longint'(mm.b_batch_stride);
-    return mm.b_trans ? base + longint'(n) * mm.b_stride + k : base + longint'(k) * mm.b_stride + n;
+    return mm.b_trans ? base + longint'(n) * mm.b_stride + elem_byte(mm, k) :
+        base + longint'(k) * mm.b_stride + elem_byte(mm, n);
   endfunction
 
   function automatic longint c_place(jm_mm_desc_t mm, int batch, int m, int n);
@@ -226,20 +241,24 @@ module tb_seq
     return 8'(batch * 71 + m * 13 + n * 5 + byte_index * 3 + 1);
   endfunction
 
-  // reference loop nest
+  // reference loop nest, the last N tile of a batch halving its tiles towards the floor
   function automatic void expect_command(jm_mm_desc_t mm);
     int t_all = tile_rows(mm);
     bit hold = resident_rows(mm) != 0;
-    bit last_short = hold && (!mm.b_mem || b_panel(mm, t_all));
+    int floor_rows = (fp4(mm) && mm.a_trans) ? 2 * TILE_MIN : TILE_MIN;
     int kp = k_pass(mm);
     int nt = n_tile(mm);
     if (hold) resident_commands++;
     for (int b = 0; b < int'(mm.batch); b++) begin
       for (int n0 = 0; n0 < int'(mm.n); n0 += nt) begin
         int t;
-        t = ((hold && n0 == 0) || (last_short && n0 + nt >= int'(mm.n))) ? TILE_MIN : t_all;
+        t = (hold && n0 == 0) ? TILE_MIN : t_all;
         for (int m0 = 0; m0 < int'(mm.m); m0 += t) begin
           tile_t tile;
+          if (n0 + nt >= int'(mm.n) && int'(mm.m) - m0 < 2 * t && t > floor_rows) begin
+            t = t / 2;
+            ramp_tiles++;
+          end
           tile.batch = b;
           tile.m0 = m0;
           tile.n0 = n0;
@@ -299,8 +318,8 @@ module tb_seq
 
   task automatic check_row(pass_t want, jm_pass_t got, int m);
     for (int k = 0; k < want.k_valid; k++) begin
-      int addr = got.a_trans ? int'(got.a_addr) + k * int'(got.a_stride) + m
-                             : int'(got.a_addr) + m * int'(got.a_stride) + k;
+      int addr = got.a_trans ? int'(got.a_addr) + k * int'(got.a_stride) + elem_byte(cur, m)
+                             : int'(got.a_addr) + m * int'(got.a_stride) + elem_byte(cur, k);
       logic [7:0] ref_byte = operand(cur.a_mem, a_source(cur, want.batch, want.m0 + m,
                                                          want.k0 + k));
       if (spad[addr % SPAD] != ref_byte)
@@ -310,8 +329,8 @@ module tb_seq
     if (m == 0) begin
       for (int k = 0; k < want.k_valid; k++) begin
         for (int n = 0; n < want.n_valid; n++) begin
-          int addr = got.b_trans ? int'(got.b_addr) + n * int'(got.b_stride) + k
-                                 : int'(got.b_addr) + k * int'(got.b_stride) + n;
+          int addr = got.b_trans ? int'(got.b_addr) + n * int'(got.b_stride) + elem_byte(cur, k)
+                                 : int'(got.b_addr) + k * int'(got.b_stride) + elem_byte(cur, n);
           logic [7:0] ref_byte = operand(cur.b_mem, b_source(cur, want.batch, want.k0 + k,
                                                              want.n0 + n));
           if (spad[addr % SPAD] != ref_byte)
@@ -552,15 +571,58 @@ module tb_seq
     end
   end
 
-  // command placement
+  // operand placement and staging region of a command whose shape is drawn
+  function automatic jm_mm_desc_t place_command(jm_mm_desc_t mm);
+    int spad_next = 0;
+    int a_rows = mm.a_trans ? int'(mm.k) : int'(mm.m);
+    int a_len = row_bytes(mm, mm.a_trans ? int'(mm.m) : int'(mm.k));
+    int b_rows = mm.b_trans ? int'(mm.n) : int'(mm.k);
+    int b_len = row_bytes(mm, mm.b_trans ? int'(mm.k) : int'(mm.n));
+    int c_len = int'(mm.n) * out_bytes(mm.out.out_fmt);
+    int stride;
+    int one;
+    mm.staging_base = SPAD_ADDR_W'(SPAD - SPAD / 8);
+    mm.staging_bytes = (SPAD_ADDR_W + 1)'(($urandom_range(0, 1) == 0) ? SPAD / 8 :
+        need(mm, TILE_MIN, 1));
+    stride = mm.a_mem ? a_len + $urandom_range(0, 9) : line_round(a_len);
+    one = (a_rows * stride + 63) / 64 * 64;
+    mm.a_stride = 24'(stride);
+    mm.a_batch_stride = 30'(one);
+    if (mm.a_mem) mm.a_addr = 48'(MEM_BASE + $urandom_range(0, 4095));
+    else begin
+      mm.a_addr = 48'(spad_next);
+      spad_next += one * int'(mm.batch);
+    end
+    stride = mm.b_mem ? b_len + $urandom_range(0, 9) : line_round(b_len);
+    one = (b_rows * stride + 63) / 64 * 64;
+    mm.b_stride = 24'(stride);
+    mm.b_batch_stride = 30'(one);
+    if (mm.b_mem) mm.b_addr = 48'(MEM_BASE + 64'h100_0000 + $urandom_range(0, 4095));
+    else begin
+      mm.b_addr = 48'(spad_next);
+      spad_next += one * int'(mm.batch);
+    end
+    stride = mm.c_mem ? c_len + $urandom_range(0, 9) : line_round(c_len);
+    one = (int'(mm.m) * stride + 63) / 64 * 64;
+    mm.c_stride = 24'(stride);
+    mm.c_batch_stride = 30'(one);
+    if (mm.c_mem) mm.c_addr = 48'(MEM_BASE + 64'h200_0000 + $urandom_range(0, 4095));
+    else mm.c_addr = 48'(spad_next);
+    return mm;
+  endfunction
+
+  function automatic jm_mm_desc_t set_format(jm_mm_desc_t mm, int kind);
+    mm.a_fmt = (kind == 0) ? FMT_E4M3 : (kind == 3) ? FMT_E2M1 : FMT_INT8;
+    mm.b_fmt = (kind == 0) ? FMT_E5M2 : (kind == 3) ? FMT_E2M1 : FMT_UINT8;
+    mm.out.out_fmt = (kind == 0) ? OUT_FP32 : (kind == 1) ? OUT_INT8 : (kind == 3) ? OUT_BF16 :
+        OUT_INT32;
+    return mm;
+  endfunction
+
   function automatic jm_mm_desc_t random_command(int index);
     jm_mm_desc_t mm = '0;
-    int spad_next = 0;
-    int kind = $urandom_range(0, 3);
     mm.job.slot = 16'(index);
-    mm.a_fmt = (kind == 0) ? FMT_E4M3 : FMT_INT8;
-    mm.b_fmt = (kind == 0) ? FMT_E5M2 : FMT_UINT8;
-    mm.out.out_fmt = (kind == 0) ? OUT_FP32 : (kind == 1) ? OUT_INT8 : OUT_INT32;
+    mm = set_format(mm, $urandom_range(0, 3));
     {mm.c_mem, mm.b_mem, mm.a_mem} = 3'($urandom_range(0, 7));
     mm.a_trans = $urandom_range(0, 3) == 0;
     mm.b_trans = $urandom_range(0, 3) == 0;
@@ -568,41 +630,31 @@ module tb_seq
     mm.n = 17'($urandom_range(1, 2 * C + 3));
     mm.k = 17'($urandom_range(1, 6 * R + 7));
     mm.batch = 17'($urandom_range(1, 3));
-    mm.staging_base = SPAD_ADDR_W'(SPAD - SPAD / 8);
-    mm.staging_bytes = (SPAD_ADDR_W + 1)'(($urandom_range(0, 1) == 0) ? SPAD / 8 :
-        need(mm, TILE_MIN, 1));
-    begin
-      int a_rows = mm.a_trans ? int'(mm.k) : int'(mm.m);
-      int a_len = mm.a_trans ? int'(mm.m) : int'(mm.k);
-      int b_rows = mm.b_trans ? int'(mm.n) : int'(mm.k);
-      int b_len = mm.b_trans ? int'(mm.k) : int'(mm.n);
-      int c_len = int'(mm.n) * out_bytes(mm.out.out_fmt);
-      int stride;
-      int one;
-      stride = mm.a_mem ? a_len + $urandom_range(0, 9) : (a_len + LINE - 1) / LINE * LINE;
-      one = (a_rows * stride + 63) / 64 * 64;
-      mm.a_stride = 24'(stride);
-      mm.a_batch_stride = 30'(one);
-      if (mm.a_mem) mm.a_addr = 48'(MEM_BASE + $urandom_range(0, 4095));
-      else begin
-        mm.a_addr = 48'(spad_next);
-        spad_next += one * int'(mm.batch);
-      end
-      stride = mm.b_mem ? b_len + $urandom_range(0, 9) : (b_len + LINE - 1) / LINE * LINE;
-      one = (b_rows * stride + 63) / 64 * 64;
-      mm.b_stride = 24'(stride);
-      mm.b_batch_stride = 30'(one);
-      if (mm.b_mem) mm.b_addr = 48'(MEM_BASE + 64'h100_0000 + $urandom_range(0, 4095));
-      else begin
-        mm.b_addr = 48'(spad_next);
-        spad_next += one * int'(mm.batch);
-      end
-      stride = mm.c_mem ? c_len + $urandom_range(0, 9) : (c_len + LINE - 1) / LINE * LINE;
-      one = (int'(mm.m) * stride + 63) / 64 * 64;
-      mm.c_stride = 24'(stride);
-      mm.c_batch_stride = 30'(one);
-      if (mm.c_mem) mm.c_addr = 48'(MEM_BASE + 64'h200_0000 + $urandom_range(0, 4095));
-      else mm.c_addr = 48'(spad_next);
+    return place_command(mm);
+  endfunction
+
+  // Shorter last tiles on every path of A: in the scratchpad, streamed, resident, transposed in
+  // the scratchpad and transposed streamed, in each input format. M spans several tiles, so the
+  // last N tile halves its tiles from T towards the floor.
+  function automatic jm_mm_desc_t ramp_command(int index, int path, int kind);
+    jm_mm_desc_t mm = '0;
+    mm.job.slot = 16'(index);
+    mm = set_format(mm, kind);
+    mm.a_mem = (path != 0 && path != 3);
+    mm.a_trans = (path >= 3);
+    mm.b_mem = $urandom_range(0, 1);
+    mm.c_mem = $urandom_range(0, 1);
+    mm.b_trans = $urandom_range(0, 3) == 0;
+    mm.m = 17'(4 * TILE_MIN + $urandom_range(0, 4 * TILE_MIN));
+    mm.n = 17'($urandom_range(C + 1, 2 * C + 3));
+    mm.k = 17'((path == 2) ? $urandom_range(1, 2 * R) : $urandom_range(1, 3 * R + 7));
+    mm.batch = 17'($urandom_range(1, 2));
+    mm = place_command(mm);
+    mm.staging_bytes = (SPAD_ADDR_W + 1)'(SPAD / 8);
+    while (path == 1 && resident_rows(mm) != 0) begin
+      mm.k += 17'(R);
+      mm = place_command(mm);
+      mm.staging_bytes = (SPAD_ADDR_W + 1)'(SPAD / 8);
     end
     return mm;
   endfunction
@@ -639,10 +691,10 @@ module tb_seq
   endtask
 
   // one command, ending in done, an injected error or an abort
-  task automatic run_command(int index, int ending);
+  task automatic run_command(int index, int ending, jm_mm_desc_t mm);
     int start_done = done_count;
     int start_cycle = cyc;
-    cur = random_command(index);
+    cur = mm;
     for (int i = 0; i < SPAD - SPAD / 8; i++) spad[i] = 8'($urandom);
     drained_rows.delete();
     expect_command(cur);
@@ -770,12 +822,25 @@ module tb_seq
     for (int index = 0; index < COMMANDS; index++) begin
       int ending;
       ending = $urandom_range(0, 9);
-      run_command(index, (ending < 7) ? 0 : (ending < 9) ? 1 : 2);
+      run_command(index, (ending < 7) ? 0 : (ending < 9) ? 1 : 2, random_command(index));
+    end
+    for (int path = 0; path < 5; path++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        int ramp_start = ramp_tiles;
+        jm_mm_desc_t mm;
+        mm = ramp_command(COMMANDS + 4 * path + kind, path, kind);
+        run_command(COMMANDS + 4 * path + kind, 0, mm);
+        if (ramp_tiles == ramp_start && tile_rows(mm) > ((kind == 3 && path >= 3) ? 2 : 1) * TILE_MIN)
+          fail($sformatf("path %0d format %0d: no shorter last tile", path, kind));
+        if ((path == 2) != (resident_rows(mm) != 0))
+          fail($sformatf("path %0d format %0d: A resident is %0d", path, kind,
+                         resident_rows(mm) != 0));
+      end
     end
     $display("[tb_seq] %0d commands completed and checked, %0d ended by an error response, %0d aborted",
              stored_tiles, error_commands, abort_commands);
-    $display("[tb_seq] %0d planned with A resident, %0d rows read, %0d errors", resident_commands,
-             checked_rows, errors);
+    $display("[tb_seq] %0d planned with A resident, %0d shorter tiles, %0d rows read, %0d errors",
+             resident_commands, ramp_tiles, checked_rows, errors);
     if (errors == 0) $display("PASS tb_seq");
     else $display("FAIL tb_seq");
     $finish;
