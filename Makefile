@@ -104,13 +104,17 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include syn/synth.mk
 
 # lint
-.PHONY: lint-large lint-small lint-verilator-small lint-verilator-large-column \
+.PHONY: lint-large lint-small lint-mutants lint-verilator-small lint-verilator-large-column \
 	lint-verilator-large-top lint-slang-large lint-slang-small
 
-lint: tools .WAIT lint-large lint-small
+lint: tools .WAIT lint-large lint-small lint-mutants
 
 lint-small: lint-verilator-small lint-slang-small
 lint-large: lint-verilator-large-column lint-verilator-large-top lint-slang-large
+
+# every mutant row must still find its line, or make mutants would report it as failing
+lint-mutants: tools
+	$(PYTHON) dv/mutants/run.py --check --units $(MUTANT_UNITS)
 
 lint-verilator-small: tools
 	$(VERILATOR) --lint-only $(VERILATOR_WARN) dv/lint/waivers.vlt \

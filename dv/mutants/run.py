@@ -90,6 +90,18 @@ def mutant(row, timeout):
     return row, run(tree, row["test"], timeout, tree / "mutant.log")
 
 
+def check(rows):
+    missing = 0
+    for row in rows:
+        path = Path(row["file"])
+        text = path.read_text().splitlines() if path.exists() else []
+        if not any(line.strip() == row["old"] for line in text):
+            missing += 1
+            print(f"{row['id']:>3} {row['unit']:8} {row['file']}: line gone", flush=True)
+    print(f"{len(rows) - missing} of {len(rows)} rows find their line")
+    return 1 if missing else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/table.csv")
@@ -98,6 +110,8 @@ def main():
     parser.add_argument("--units", default="", help="comma-separated units to run, empty for all")
     parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
+    parser.add_argument("--check", action="store_true",
+                        help="only check that every selected row still finds its line")
     args = parser.parse_args()
 
     rows = list(csv.DictReader(open(args.table)))
@@ -106,6 +120,9 @@ def main():
     if not rows:
         print("no mutants selected")
         return 1
+
+    if args.check:
+        return check(rows)
 
     known = {}
     if Path(args.known).exists():
