@@ -250,6 +250,7 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
   }
 
   if (in.rvalid && out.rready) {
+    if (traffic[r_id_].beats == 0) traffic[r_id_].first_r = now_;
     traffic[r_id_].beats++;
     traffic[r_id_].last_r = now_;
     auto& queue = reads_[r_id_];
@@ -272,12 +273,27 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     if (out.awid == cfg.random_error_id) burst.random_error = chance(cfg.random_error_rate);
     aw_queue_.push_back(burst);
     write_bursts++;
+    IdWriteTraffic& writes_of_id = write_traffic[out.awid & 15];
+    if (!writes_of_id.seen) writes_of_id.first_aw = now_;
+    writes_of_id.seen = true;
     if (++outstanding_writes > kMaxOutstandingWrites)
       violation("more than 32 writes outstanding");
     if (outstanding_writes > peak_writes) peak_writes = outstanding_writes;
   }
 
   if (out.wvalid && in.wready) {
+    size_t ahead = w_queue_.size();
+    for (const Burst& burst : aw_queue_) {
+      if (ahead >= burst.beats) {
+        ahead -= burst.beats;
+        continue;
+      }
+      IdWriteTraffic& writes_of_id = write_traffic[burst.id & 15];
+      if (writes_of_id.beats == 0) writes_of_id.first_w = now_;
+      writes_of_id.beats++;
+      writes_of_id.last_w = now_;
+      break;
+    }
     WriteBeat beat;
     std::memcpy(beat.data, out.wdata, sizeof beat.data);
     beat.strobe = out.wstrb;

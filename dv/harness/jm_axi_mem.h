@@ -80,7 +80,17 @@ struct ErrorEvent {
 struct IdTraffic {
   bool seen = false;
   uint64_t first_ar = 0;
+  uint64_t first_r = 0;
   uint64_t last_r = 0;
+  uint64_t beats = 0;
+};
+
+// write traffic of one ID, with W beats matched to their AW in order
+struct IdWriteTraffic {
+  bool seen = false;
+  uint64_t first_aw = 0;
+  uint64_t first_w = 0;
+  uint64_t last_w = 0;
   uint64_t beats = 0;
 };
 
@@ -118,6 +128,7 @@ class AxiMem {
   uint32_t peak_reads = 0;
   uint32_t peak_writes = 0;
   IdTraffic traffic[16];
+  IdWriteTraffic write_traffic[16];
   uint64_t last_b = 0;
 
  private:

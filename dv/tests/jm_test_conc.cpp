@@ -523,6 +523,27 @@ void abort_ring(Tb& tb, const std::vector<Cmd>& ring, uint32_t delay,
   tb.write_reg(reg::kIntStatus, 0x3FF);
 }
 
+constexpr uint8_t kReleaseSem = 9;
+
+// first and last cycle in which a kind of burst was seen outstanding, and how many cycles
+struct BurstWindow {
+  uint64_t cycles = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+
+  void mark(bool outstanding, uint64_t cycle) {
+    if (!outstanding) return;
+    if (!cycles) first = cycle;
+    cycles++;
+    last = cycle;
+  }
+  std::string text(uint64_t start) const {
+    if (!cycles) return "never";
+    return "cycles " + std::to_string(first - start) + " to " + std::to_string(last - start) + " (" +
+           std::to_string(cycles) + " sampled)";
+  }
+};
+
 }  // namespace
 
 // abort with loads and a matmul in the scratchpad in flight, then a ring that runs correctly
@@ -549,7 +570,11 @@ JM_TEST(abort_loads_matmul) {
 JM_TEST(abort_every_engine) {
   start_engine(tb);
   tb.axi.cfg.max_latency = 150;
-  MmSpace space(tb);
+
+  // The staging region is the specification's bound on Need(T_MIN, 1), so the streamed matmul
+  // runs in tiles of T_MIN rows without a resident A or B panels. Its operand reads then go on
+  // while the C of the tiles before is written.
+  MmSpace space(tb, tb.cfg.rows == 64 ? 64 : 8);
   uint32_t r = tb.cfg.rows;
   uint32_t c = tb.cfg.cols;
   for (int round = 0; round < 5; round++) {
@@ -564,37 +589,65 @@ JM_TEST(abort_every_engine) {
     std::vector<Cmd> ring = resident.loads;
     ring.push_back(resident.matmul);
     ring.push_back(streamed.matmul);
+
+    // The loads and stores of their own wait on a semaphore that the testbench sets once operand
+    // reads and C writes of the streamed matmul are outstanding together, because with only
+    // eight commands in flight they cannot be spread over the whole matmul. A DMA engine serves
+    // descriptors in the order it took them, so a long load holds back the operand reads until
+    // it ends. The loads therefore write one landing region, each waiting for the one before, and
+    // the sequencer's descriptors enter between them. A store behind each load does the same for
+    // the C writes.
+    uint32_t release = 0x100 + round;
+    ring.push_back(cmd_wait(space.tag++, kReleaseSem, release));
+    uint32_t piece = 512 * tb.cfg.bus_bytes;
+    uint32_t landing = space.spad_take(piece);
+    uint32_t quiet = space.spad_take(piece);
+    uint64_t load_low = space.mem_next;
+    uint64_t store_low = space.dest_next;
+    for (uint32_t i = 0; i < 3; i++) {
+      uint64_t source = space.mem_take(piece);
+      tb.mem_random(source, piece);
+      ring.push_back(cmd_load_row(space.tag++, source, landing, piece));
+      ring.push_back(cmd_store_row(space.tag++, space.dest_take(piece), quiet, piece));
+    }
+    uint64_t store_high = space.dest_next;
+    work += 6 * piece / tb.cfg.bus_bytes;
+
     uint64_t post_low = space.dest_next;
     ring = ring + post_of(space, resident, kPostRowMax, &work);
     uint64_t post_high = space.dest_next;
     ring = ring + resident.stores;
-    uint64_t load_low = space.mem_next;
     ring.push_back(reload(space, resident.loads[1]));
-
-    // a long load and store of their own keep both DMA engines busy beside the streamed matmul
-    uint32_t stream_bytes = 2048 * tb.cfg.bus_bytes;
-    uint32_t quiet = space.spad_take(stream_bytes / 2);
-    uint32_t landing = space.spad_take(stream_bytes);
-    uint64_t source = space.mem_take(stream_bytes);
-    tb.mem_random(source, stream_bytes);
-    ring.push_back(cmd_load_row(space.tag++, source, landing, stream_bytes));
     uint64_t load_high = space.mem_next;
-    uint64_t store_low = space.dest_take(stream_bytes / 2);
-    ring.push_back(cmd_store_row(space.tag++, store_low, quiet, stream_bytes / 2));
-    uint64_t store_high = space.dest_next;
-    work += 2 * stream_bytes / tb.cfg.bus_bytes;
     ring.push_back(cmd_signal_mem(space.tag++, space.dest_take(64), 0x5EED0000u + round));
     ring.push_back(cmd_fence(space.tag++));
 
     // loads, operand prefetch, C writes and stores all have bursts outstanding
+    BurstWindow windows[5];
+    uint64_t released = 0;
+    uint64_t start = tb.cycle;
     auto every_engine = [&]() {
       AxiMem& axi = tb.axi;
       bool stores = axi.writes_in(resident.c_mem, resident.c_mem + resident.c_bytes) ||
                     axi.writes_in(post_low, post_high) || axi.writes_in(store_low, store_high);
-      return stores && axi.reads_in(load_low, load_high) && axi.reads_in(prefetch_low, prefetch_high) &&
-             axi.writes_in(streamed.c_mem, streamed.c_mem + streamed.c_bytes);
+      bool outstanding[4] = {axi.reads_in(load_low, load_high) > 0,
+                             axi.reads_in(prefetch_low, prefetch_high) > 0,
+                             axi.writes_in(streamed.c_mem, streamed.c_mem + streamed.c_bytes) > 0, stores};
+      bool every = outstanding[0] && outstanding[1] && outstanding[2] && outstanding[3];
+      for (int i = 0; i < 4; i++) windows[i].mark(outstanding[i], tb.cycle);
+      windows[4].mark(every, tb.cycle);
+      if (!released && outstanding[1] && outstanding[2]) {
+        released = tb.cycle - start;
+        tb.write_reg(reg::kSem0 + 4 * kReleaseSem, release);
+      }
+      return every;
     };
     abort_ring(tb, ring, uint32_t(budget(work)), every_engine);
+    const char* names[5] = {"loads", "operand reads", "C writes", "stores", "all four"};
+    std::string text = "release at " + (released ? std::to_string(released) : std::string("none")) +
+                       ", bursts outstanding after the submit:";
+    for (int i = 0; i < 5; i++) text += std::string(i ? ", " : " ") + names[i] + " " + windows[i].text(start);
+    tb.note(text);
   }
   space.rewind();
   MmPlan plan = space.plan(mm_shape(kMmAMem | kMmCMem, kFmtInt8, kFmtInt8, 2 * r, c, 2 * r));
