@@ -572,8 +572,8 @@ JM_TEST(abort_every_engine) {
   tb.axi.cfg.max_latency = 150;
 
   // The staging region is the specification's bound on Need(T_MIN, 1), so the streamed matmul
-  // runs in tiles of T_MIN rows without a resident A or B panels. Its operand reads then go on
-  // while the C of the tiles before is written.
+  // runs in tiles of T_MIN rows without a resident A. Its operand reads then go on while the C
+  // of the tiles before is written.
   MmSpace space(tb, tb.cfg.rows == 64 ? 64 : 8);
   uint32_t r = tb.cfg.rows;
   uint32_t c = tb.cfg.cols;
