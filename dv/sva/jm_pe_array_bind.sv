@@ -6,5 +6,7 @@ bind jm_pe_array jm_pe_array_chk #(
     .feed_array_act   (feed_array_act),
     .feed_array_tag   (feed_array_tag),
     .feed_array_wt    (feed_array_wt),
-    .array_colred_psum(array_colred_psum)
+    .array_colred_psum(array_colred_psum),
+    .col_act_in       (col_act_in),
+    .col_act_out      (col_act_out)
 );

@@ -9,7 +9,11 @@ module jm_pe_array_chk
     input jm_cfg#(BUILD)::act_elem_t [jm_cfg#(BUILD)::ROWS-1:0] feed_array_act,
     input jm_cfg#(BUILD)::row_tag_t feed_array_tag,
     input jm_cfg#(BUILD)::wt_row_t feed_array_wt,
-    input jm_cfg#(BUILD)::psum_t [jm_cfg#(BUILD)::COLS-1:0] array_colred_psum
+    input jm_cfg#(BUILD)::psum_t [jm_cfg#(BUILD)::COLS-1:0] array_colred_psum,
+
+    // every PE's activation input and output
+    input jm_array_pkg::jm_pe_act_t [jm_cfg#(BUILD)::COLS-1:0][jm_cfg#(BUILD)::ROWS-1:0] col_act_in,
+    input jm_array_pkg::jm_pe_act_t [jm_cfg#(BUILD)::COLS-1:0][jm_cfg#(BUILD)::ROWS-1:0] col_act_out
 );
 
   localparam int unsigned ROWS = jm_array_dim(BUILD);
@@ -174,6 +178,33 @@ module jm_pe_array_chk
         split_write |-> !(plain_valid_q[EARLY-1] && plain_row_q[EARLY-1] == feed_array_wt.row))
     else
       $error("FP8 weight write to row %0d meets an earlier write to that row", feed_array_wt.row);
+  end
+
+  // The activation valid flops are checked from the first cycle after reset, without the settle
+  // window, because a valid that appears from reset adds a product to a row nobody launched.
+  logic [COLS-1:0][ROWS-1:0] act_valid_in_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_valid_in_q <= '0;
+    end else begin
+      for (int col = 0; col < COLS; col++) begin
+        for (int row = 0; row < ROWS; row++) begin
+          act_valid_in_q[col][row] <= col_act_in[col][row].valid;
+        end
+      end
+    end
+  end
+
+  for (genvar col = 0; col < COLS; col++) begin : g_act_col
+    logic [ROWS-1:0] act_valid_out;
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_act_row
+      assign act_valid_out[row] = col_act_out[col][row].valid;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) act_valid_out == act_valid_in_q[col])
+    else $error("activation valid of column %0d is not its input of one cycle ago", col);
   end
 
   // feeder skew, row k sees its launch d(k) cycles later

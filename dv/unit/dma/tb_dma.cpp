@@ -29,6 +29,7 @@ static constexpr int kWriteBurstBytes = 512;
 static constexpr int kSpadReadLatency = 4;
 static constexpr int kMaxReads = 64;
 static constexpr int kMaxWrites = 32;
+static constexpr uint64_t kStallCycles = 20000;
 static constexpr uint64_t kMemBase = 0xFFE00000ull;  // window crosses 4 GiB
 static constexpr uint64_t kMemBytes = 1ull << 22;
 static constexpr uint64_t kMemHalf = kMemBytes / 2;
@@ -841,6 +842,13 @@ class Bench {
     // descriptor handshakes
     bool cmd_take = top_->cmd_valid && top_->cmd_ready;
     bool seq_take = top_->seq_valid && top_->seq_ready;
+    if (cmd_take || seq_take || top_->cmd_done_valid || top_->seq_done_valid ||
+        (top_->ar_valid && top_->ar_ready) || (top_->r_valid && top_->r_ready) ||
+        (top_->aw_valid && top_->aw_ready) || (top_->w_valid && top_->w_ready) ||
+        (top_->b_valid && top_->b_ready) || (top_->spad_wr_valid && top_->spad_wr_ready) ||
+        (top_->spad_rd_valid && top_->spad_rd_ready)) {
+      last_progress_ = cycle_;
+    }
     for (int q = 0; q < 2; q++) {
       bool take = q == 0 ? cmd_take : seq_take;
       if (!take) continue;
@@ -938,6 +946,18 @@ class Bench {
     top_->clk = 1;
     top_->eval();
     cycle_++;
+
+    // A hung engine ends the run here, because the phase watchdog would let every later phase
+    // wait out its own limit as well.
+    bool waiting = !pending_[0].empty() || !pending_[1].empty() || !expected_[0].empty() ||
+                   !expected_[1].empty();
+    if (!waiting) last_progress_ = cycle_;
+    if (cycle_ - last_progress_ > kStallCycles) {
+      fail("watchdog: no handshake for " + std::to_string(kStallCycles) + " cycles");
+      dump_state();
+      std::printf("dma %s: FAIL\n", kBuildName);
+      std::exit(1);
+    }
   }
 
   std::mt19937_64 rng_;
@@ -961,6 +981,7 @@ class Bench {
   int writes_outstanding_ = 0;
   uint16_t next_slot_ = 1;
   uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
   BeatWindow read_window_;
   BeatWindow write_window_;
   uint64_t spad_reads_ = 0;
