@@ -387,16 +387,22 @@ module tb_feed
     end
 
     for (int n0 = 0; n0 < n; n0 += n_tile(cmd)) begin
-      for (int m0 = 0; m0 < m; m0 += ACC_HALF_ROWS) begin
+      int height = ACC_HALF_ROWS;
+      for (int m0 = 0; m0 < m; m0 += height) begin
         exp_tile_t tile;
+        // the last N tile halves its tiles while less than two are left, down to T_MIN rows
+        // (2 T_MIN for a transposed E2M1 A)
+        if (n0 + n_tile(cmd) >= n && m - m0 < 2 * height
+            && height > (BUILD == JM_BUILD_SMALL ? 32 : 64) * ((is_fp4(cmd) && cmd.a_trans) ? 2 : 1))
+          height = height / 2;
         tile.cmd = cmds.size();
         tile.m0 = m0;
         tile.n0 = n0;
-        tile.rows = minimum(ACC_HALF_ROWS, m - m0);
+        tile.rows = minimum(height, m - m0);
         tile.n_valid = minimum(n_tile(cmd), n - n0);
         tile.half = -1;
         tile.last_time = -1;
-        tile.cmd_last = (n0 + n_tile(cmd) >= n) && (m0 + ACC_HALF_ROWS >= m);
+        tile.cmd_last = (n0 + n_tile(cmd) >= n) && (m0 + height >= m);
         for (int k0 = 0; k0 < k; k0 += k_pass(cmd)) begin
           exp_pass_t expected;
           expected.cmd = cmds.size();
