@@ -30,6 +30,7 @@ static constexpr int kSpadReadLatency = 4;
 static constexpr int kMaxReads = 64;
 static constexpr int kMaxWrites = 32;
 static constexpr uint64_t kStallCycles = 20000;
+static constexpr uint64_t kDoneGapCycles = 100000;
 static constexpr uint64_t kMemBase = 0xFFE00000ull;  // window crosses 4 GiB
 static constexpr uint64_t kMemBytes = 1ull << 22;
 static constexpr uint64_t kMemHalf = kMemBytes / 2;
@@ -849,6 +850,7 @@ class Bench {
         (top_->spad_rd_valid && top_->spad_rd_ready)) {
       last_progress_ = cycle_;
     }
+    if (top_->cmd_done_valid || top_->seq_done_valid) last_done_ = cycle_;
     for (int q = 0; q < 2; q++) {
       bool take = q == 0 ? cmd_take : seq_take;
       if (!take) continue;
@@ -947,13 +949,17 @@ class Bench {
     top_->eval();
     cycle_++;
 
-    // A hung engine ends the run here, because the phase watchdog would let every later phase
-    // wait out its own limit as well.
+    // A hung or looping engine ends the run here, because the phase watchdog would let every
+    // later phase wait out its own limit as well.
     bool waiting = !pending_[0].empty() || !pending_[1].empty() || !expected_[0].empty() ||
                    !expected_[1].empty();
-    if (!waiting) last_progress_ = cycle_;
-    if (cycle_ - last_progress_ > kStallCycles) {
-      fail("watchdog: no handshake for " + std::to_string(kStallCycles) + " cycles");
+    if (!waiting) {
+      last_progress_ = cycle_;
+      last_done_ = cycle_;
+    }
+    if (cycle_ - last_progress_ > kStallCycles || cycle_ - last_done_ > kDoneGapCycles) {
+      fail("watchdog: no handshake for " + std::to_string(cycle_ - last_progress_) +
+           " cycles, no done for " + std::to_string(cycle_ - last_done_));
       dump_state();
       std::printf("dma %s: FAIL\n", kBuildName);
       std::exit(1);
@@ -982,6 +988,7 @@ class Bench {
   uint16_t next_slot_ = 1;
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
+  uint64_t last_done_ = 0;
   BeatWindow read_window_;
   BeatWindow write_window_;
   uint64_t spad_reads_ = 0;
