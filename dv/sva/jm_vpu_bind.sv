@@ -20,14 +20,14 @@ bind jm_vpu jm_vpu_chk #(
     .vpu_spad_wr_valid  (vpu_spad_wr_valid),
     .spad_vpu_wr_ready  (spad_vpu_wr_ready),
     .vpu_spad_wr        (vpu_spad_wr),
-    .job_active_q       (job_active_q),
-    .job_pp_q           (job_pp_q),
-    .row_q              (row_q),
+    .job_active         (job_active),
+    .job_pp             (job_pp),
+    .job_row            (job_row),
     .job_rows           (job_rows),
-    .pp_busy_q          (pp_busy_q),
+    .pp_busy            (pp_busy),
     .src_beat_valid     (src_beat_valid),
     .src_beat_ready     (src_beat_ready),
-    .src_row_last       (src_row_last),
+    .src_row_last       (src_beat.row_last),
     .row_last_beat      (row_last_beat)
 );
 

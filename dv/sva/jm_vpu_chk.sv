@@ -22,11 +22,11 @@ module jm_vpu_chk
     input logic vpu_spad_wr_valid,
     input logic spad_vpu_wr_ready,
     input jm_cfg#(BUILD)::spad_req_t vpu_spad_wr,
-    input logic job_active_q,
-    input logic job_pp_q,
-    input logic [16:0] row_q,
+    input logic job_active,
+    input logic job_pp,
+    input logic [16:0] job_row,
     input logic [16:0] job_rows,
-    input logic pp_busy_q,
+    input logic pp_busy,
     input logic src_beat_valid,
     input logic src_beat_ready,
     input logic src_row_last,
@@ -56,9 +56,9 @@ module jm_vpu_chk
 
   // rows arrive in the order of the drain
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
-      acc_vpu_row_valid && acc_vpu_row_ready |-> job_active_q && !job_pp_q
-          && 17'(acc_vpu_row.row) == row_q && acc_vpu_row.last == (row_q + 17'd1 == job_rows))
-  else $error("drain row %0d arrived as row %0d", acc_vpu_row.row, row_q);
+      acc_vpu_row_valid && acc_vpu_row_ready |-> job_active && !job_pp
+          && 17'(acc_vpu_row.row) == job_row && acc_vpu_row.last == (job_row + 17'd1 == job_rows))
+  else $error("drain row %0d arrived as row %0d", acc_vpu_row.row, job_row);
 
   // the source reader and the row counters agree on row ends
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
@@ -66,10 +66,10 @@ module jm_vpu_chk
 
   // one post-process at a time, one completion each
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
-      vpu_cmd_done_valid |-> pp_busy_q);
+      vpu_cmd_done_valid |-> pp_busy);
 
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
-      cmd_vpu_pp_valid && cmd_vpu_pp_ready |-> !pp_busy_q);
+      cmd_vpu_pp_valid && cmd_vpu_pp_ready |-> !pp_busy);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       vpu_seq_idle |-> !vpu_spad_wr_valid && !vpu_spad_rd_valid && !vpu_seq_done_valid

@@ -1,3 +1,4 @@
+rtl/vpu/jm_vpu_pkg.sv
 rtl/common/jm_fp32_mul.sv
 rtl/vpu/jm_vpu_pipe.sv
 rtl/vpu/jm_vpu_delay.sv
@@ -12,4 +13,8 @@ rtl/vpu/jm_vpu_ram_fifo.sv
 rtl/vpu/jm_vpu_vec.sv
 rtl/vpu/jm_vpu_src.sv
 rtl/vpu/jm_vpu_out.sv
+rtl/vpu/jm_vpu_intake.sv
+rtl/vpu/jm_vpu_rd.sv
+rtl/vpu/jm_vpu_issue.sv
+rtl/vpu/jm_vpu_lanes_out.sv
 rtl/vpu/jm_vpu.sv
