@@ -1,4 +1,4 @@
-# post-processor: FP32 multiplier, conversion lane and row reduction
+# post-processor: FP32 multiplier, conversion lane, row reduction and post-process commands
 
 UNIT_TESTS += test-vpu
 
@@ -34,9 +34,28 @@ $(BUILD_DIR)/unit-vpu-reduce-large/Vtb_reduce $(BUILD_DIR)/unit-vpu-reduce-small
 	  -GLANES=$(vpu_lanes_$*) -Mdir $(@D) -o Vtb_reduce $(VPU_REDUCE_SOURCES) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
+# post-process commands on the whole unit against the reference model
+VPU_PP_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/acc/acc.f -f rtl/sfu/sfu.f -f rtl/vpu/vpu.f \
+	-f dv/models/acc_models.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv dv/sva/jm_vpu_chk.sv \
+	dv/sva/jm_vpu_out_chk.sv dv/sva/jm_vpu_bind.sv $(VPU_UNIT_DIR)/tb_vpu.sv $(VPU_UNIT_DIR)/jm_vpu_pp_ref.cpp \
+	$(filter-out %_selftest.cpp,$(wildcard dv/model/*.cpp))
+VPU_PP_DEPS := $(wildcard rtl/common/* rtl/acc/* rtl/sfu/* rtl/vpu/* dv/sva/jm_vpu* dv/model/*) \
+	rtl/jm_pkg.sv $(VPU_UNIT_DIR)/tb_vpu.sv $(VPU_UNIT_DIR)/jm_vpu_pp_ref.cpp
+VPU_PP_SEEDS_large := 1
+VPU_PP_SEEDS_small := 1 2 3
+
+$(BUILD_DIR)/unit-vpu-pp-large/Vtb_vpu $(BUILD_DIR)/unit-vpu-pp-small/Vtb_vpu: \
+		$(BUILD_DIR)/unit-vpu-pp-%/Vtb_vpu: $(VPU_PP_DEPS)
+	@mkdir -p $(@D)
+	@echo "test-vpu post-process $*: build"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --top-module tb_vpu \
+	  -GBUILD=$(build_value_$*) -CFLAGS -I$(abspath dv/model) -Mdir $(@D) -o Vtb_vpu $(VPU_PP_SOURCES) \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
 .PHONY: test-vpu
 test-vpu: $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt \
-		$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce)
+		$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce) \
+		$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu)
 	@status=0; \
 	$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul > $(BUILD_DIR)/unit-vpu-mul/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-mul/run.log | head -n 30; \
@@ -46,4 +65,10 @@ test-vpu: $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_c
 	  $(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce > $(BUILD_DIR)/unit-vpu-reduce-$(build)/run.log 2>&1 \
 	    || status=1; \
 	  grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-reduce-$(build)/run.log | head -n 30;) \
+	$(foreach build,$(BUILDS), \
+	  for seed in $(VPU_PP_SEEDS_$(build)); do \
+	    $(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu +seed=$$seed \
+	      > $(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.log 2>&1 || status=1; \
+	    grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.log | head -n 30; \
+	  done;) \
 	exit $$status
