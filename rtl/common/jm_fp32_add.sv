@@ -17,6 +17,7 @@ module jm_fp32_add (
   localparam int unsigned EXT_W = SIG_W + 3;
   localparam int unsigned RND_W = SIG_W + 1;
   localparam int unsigned SHIFT_W = $clog2(EXT_W + 1);
+  localparam int unsigned STAGES = 5;
   localparam logic [31:0] CANONICAL_NAN = 32'h7FC0_0000;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
@@ -67,11 +68,7 @@ module jm_fp32_add (
     logic infinite_sign;
   } norm_t;
 
-  logic valid_s1;
-  logic valid_s2;
-  logic valid_s3;
-  logic valid_s4;
-  logic valid_s5;
+  logic [STAGES:1] stage_valid;
   swap_t swap_d;
   swap_t swap_s1;
   align_t align_d;
@@ -80,34 +77,18 @@ module jm_fp32_add (
   add_t add_s3;
   norm_t norm_d;
   norm_t norm_s4;
+  logic [SHIFT_W-1:0] total_zeros;
   logic [31:0] result_d;
   logic [31:0] result_s5;
 
-  function automatic logic [SHIFT_W-1:0] leading_zeros(logic [EXT_W-1:0] value);
-    leading_zeros = SHIFT_W'(EXT_W);
-    for (int i = 0; i < EXT_W; i++) begin
-      if (value[i]) begin
-        leading_zeros = SHIFT_W'(EXT_W - 1 - i);
-      end
-    end
-  endfunction
-
-  // stage valids
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
-    end else begin
-      valid_s1 <= in_valid;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
-    end
-  end
+  jm_valid_pipe #(
+      .STAGES(STAGES)
+  ) u_valid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .stage_valid(stage_valid)
+  );
 
   // s1: classify and order by magnitude
   always_comb begin
@@ -179,7 +160,7 @@ module jm_fp32_add (
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
+    if (stage_valid[1]) begin
       align_s2 <= align_d;
     end
   end
@@ -197,22 +178,28 @@ module jm_fp32_add (
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
+    if (stage_valid[2]) begin
       add_s3 <= add_d;
     end
   end
 
   // s4: normalize, never below the smallest normal exponent
+  jm_lzc #(
+      .WIDTH  (EXT_W),
+      .COUNT_W(SHIFT_W)
+  ) u_lzc (
+      .value(add_s3.total[EXT_W-1:0]),
+      .zeros(total_zeros)
+  );
+
   always_comb begin
-    logic [SHIFT_W-1:0] zeros;
     logic [EXP_W-1:0] limit;
     logic [EXP_W-1:0] shift;
     logic [EXT_W-1:0] norm;
-    logic [EXP_W:0] exponent;
+    logic [  EXP_W:0] exponent;
 
-    zeros = leading_zeros(add_s3.total[EXT_W-1:0]);
     limit = add_s3.exponent - EXP_W'(1);
-    shift = (EXP_W'(zeros) > limit) ? limit : EXP_W'(zeros);
+    shift = (EXP_W'(total_zeros) > limit) ? limit : EXP_W'(total_zeros);
     if (add_s3.total[EXT_W]) begin
       norm = {add_s3.total[EXT_W:2], add_s3.total[1] | add_s3.total[0]};
       exponent = {1'b0, add_s3.exponent} + 1'b1;
@@ -236,7 +223,7 @@ module jm_fp32_add (
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
+    if (stage_valid[3]) begin
       norm_s4 <= norm_d;
     end
   end
@@ -280,12 +267,12 @@ module jm_fp32_add (
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
+    if (stage_valid[4]) begin
       result_s5 <= result_d;
     end
   end
 
-  assign out_valid = valid_s5;
+  assign out_valid = stage_valid[5];
   assign out_sum   = result_s5;
 
 endmodule

@@ -18,6 +18,7 @@ module jm_fp32_mul (
   localparam int unsigned PART_W = SIG_W + HALF_W;
   localparam int unsigned SCALE_W = EXP_W + 2;
   localparam int unsigned SHIFT_W = $clog2(PROD_W + 2);
+  localparam int unsigned STAGES = 5;
   localparam logic [31:0] CANONICAL_NAN = 32'h7FC0_0000;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
   localparam logic signed [SCALE_W-1:0] EXP_ONE = 1;
@@ -59,11 +60,7 @@ module jm_fp32_mul (
     logic sticky;
   } norm_t;
 
-  logic valid_s1;
-  logic valid_s2;
-  logic valid_s3;
-  logic valid_s4;
-  logic valid_s5;
+  logic [STAGES:1] stage_valid;
   part_t part_d;
   part_t part_s1;
   prod_t prod_d;
@@ -72,34 +69,18 @@ module jm_fp32_mul (
   plan_t plan_s3;
   norm_t norm_d;
   norm_t norm_s4;
+  logic [SHIFT_W-1:0] product_zeros;
   logic [31:0] result_d;
   logic [31:0] result_s5;
 
-  function automatic logic [SHIFT_W-1:0] leading_zeros(logic [PROD_W-1:0] value);
-    leading_zeros = SHIFT_W'(PROD_W);
-    for (int i = 0; i < PROD_W; i++) begin
-      if (value[i]) begin
-        leading_zeros = SHIFT_W'(PROD_W - 1 - i);
-      end
-    end
-  endfunction
-
-  // stage valids
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
-    end else begin
-      valid_s1 <= in_valid;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
-    end
-  end
+  jm_valid_pipe #(
+      .STAGES(STAGES)
+  ) u_valid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .stage_valid(stage_valid)
+  );
 
   // s1: classify, two partial products
   always_comb begin
@@ -145,26 +126,32 @@ module jm_fp32_mul (
   assign prod_d.product = PROD_W'(part_s1.low) + (PROD_W'(part_s1.high) << HALF_W);
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
+    if (stage_valid[1]) begin
       prod_s2 <= prod_d;
     end
   end
 
   // s3: normalizing shift and exponent, right shifts make subnormals
+  jm_lzc #(
+      .WIDTH  (PROD_W),
+      .COUNT_W(SHIFT_W)
+  ) u_lzc (
+      .value(prod_s2.product),
+      .zeros(product_zeros)
+  );
+
   always_comb begin
-    logic [SHIFT_W-1:0] zeros;
     logic signed [SCALE_W-1:0] exponent;
     logic signed [SCALE_W-1:0] normal_exp;
 
-    zeros = leading_zeros(prod_s2.product);
     exponent = prod_s2.flags.exponent;
-    normal_exp = exponent - $signed(SCALE_W'(zeros));
+    normal_exp = exponent - $signed(SCALE_W'(product_zeros));
 
     plan_d.flags = prod_s2.flags;
     plan_d.product = prod_s2.product;
     if (normal_exp >= EXP_ONE) begin
       plan_d.right = 1'b0;
-      plan_d.shift = zeros;
+      plan_d.shift = product_zeros;
       plan_d.exponent = normal_exp;
     end else if (exponent >= EXP_ONE) begin
       plan_d.right = 1'b0;
@@ -178,7 +165,7 @@ module jm_fp32_mul (
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
+    if (stage_valid[2]) begin
       plan_s3 <= plan_d;
     end
   end
@@ -209,7 +196,7 @@ module jm_fp32_mul (
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
+    if (stage_valid[3]) begin
       norm_s4 <= norm_d;
     end
   end
@@ -240,12 +227,12 @@ module jm_fp32_mul (
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
+    if (stage_valid[4]) begin
       result_s5 <= result_d;
     end
   end
 
-  assign out_valid   = valid_s5;
+  assign out_valid   = stage_valid[5];
   assign out_product = result_s5;
 
 endmodule

@@ -8,11 +8,13 @@ ACC_UNIT_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/acc/acc.f -f rtl/
 	$(ACC_UNIT_DIR)/tb_acc.sv $(ACC_UNIT_DIR)/jm_acc_ref.cpp
 ACC_UNIT_DEPS := $(wildcard rtl/acc/* rtl/sfu/* rtl/vpu/* dv/sva/jm_acc* dv/sva/jm_vpu* dv/sva/acc.f \
 	dv/models/fakeregfile_128x64.sv dv/models/acc_models.f $(ACC_UNIT_DIR)/*) \
-	rtl/jm_pkg.sv rtl/common/jm_fifo.sv rtl/common/jm_ram_1r1w.sv rtl/common/jm_fp32_add.sv
+	rtl/jm_pkg.sv rtl/common/jm_fifo.sv rtl/common/jm_ram_1r1w.sv rtl/common/jm_lzc.sv \
+	rtl/common/jm_valid_pipe.sv rtl/common/jm_fp32_add.sv
 ACC_SEEDS_large := 1 2
 ACC_SEEDS_small := 1 2 3 4
 
-$(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add: rtl/common/jm_fp32_add.sv $(ACC_UNIT_DIR)/tb_fp32_add.sv \
+$(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add: rtl/common/jm_lzc.sv rtl/common/jm_valid_pipe.sv \
+		rtl/common/jm_fp32_add.sv $(ACC_UNIT_DIR)/tb_fp32_add.sv \
 		$(ACC_UNIT_DIR)/jm_acc_ref.cpp
 	@mkdir -p $(@D)
 	@echo "test-acc fp32: build"
