@@ -183,16 +183,7 @@ std::vector<IllegalCase> illegal_cases(const BuildCfg& cfg) {
   args.spad_addr = spad;
   dma("dma spad_addr at the scratchpad size (RANGE)", args);
 
-  MatmulArgs mm;
-  mm.m = 4;
-  mm.n = 4;
-  mm.k = 4;
-  mm.a_addr = 0;
-  mm.b_addr = 4 * line;
-  mm.c_addr = 8 * line;
-  mm.a_stride = line;
-  mm.b_stride = line;
-  mm.c_stride = line;
+  MatmulArgs mm = small_matmul(line);
   auto matmul = [&](const char* what, MatmulArgs a, int byte = -1, uint8_t value = 0) {
     Cmd cmd = cmd_matmul(0x30, a);
     if (byte >= 0) cmd.bytes[byte] = value;
@@ -203,22 +194,29 @@ std::vector<IllegalCase> illegal_cases(const BuildCfg& cfg) {
   matmul("matmul reserved output bit 7", mm, 5, 0x80);
   matmul("matmul reserved function bits", mm, 6, 0x10);
   matmul("matmul reserved byte 7", mm, 7, 1);
+  const char* flag_cases[7] = {"matmul A in memory without staging",
+                               "matmul B in memory without staging",
+                               "matmul C in memory without staging",
+                               "matmul A transposed",
+                               "matmul B transposed",
+                               "matmul INT8 with A scaled",
+                               "matmul INT8 with B scaled"};
   for (uint8_t flag = 0; flag < 7; flag++) {
     m2 = mm;
     m2.flags = uint8_t(1u << flag);
-    matmul("matmul flag not built", m2);
+    matmul(flag_cases[flag], m2);
   }
   m2 = mm;
   m2.a_fmt = 2;
   m2.b_fmt = 2;
   matmul("matmul E4M3 with INT32 output", m2);
   m2.output = 1;
-  matmul("matmul E4M3 to FP32, not built", m2);
+  matmul("matmul E4M3 to FP32", m2);
   m2 = mm;
   m2.a_fmt = 4;
   m2.b_fmt = 4;
   m2.output = 1;
-  matmul("matmul E2M1 to FP32, not built", m2);
+  matmul("matmul E2M1 to FP32", m2);
   m2 = mm;
   m2.a_fmt = 5;
   matmul("matmul format code 5", m2);
@@ -228,7 +226,7 @@ std::vector<IllegalCase> illegal_cases(const BuildCfg& cfg) {
   matmul("matmul INT8 with E4M3", m2);
   m2 = mm;
   m2.output = 1;
-  matmul("matmul INT8 to FP32, not built", m2);
+  matmul("matmul INT8 to FP32", m2);
   m2 = mm;
   m2.output = 6;
   matmul("matmul output code 6", m2);
@@ -246,7 +244,7 @@ std::vector<IllegalCase> illegal_cases(const BuildCfg& cfg) {
   m2.a_batch_stride = 16;
   m2.b_batch_stride = 16;
   m2.c_batch_stride = 16;
-  matmul("matmul batch 2, not built", m2);
+  matmul("matmul batch 2", m2);
   m2 = mm;
   m2.a_addr = line / 2;
   matmul("matmul A not line aligned", m2);
@@ -270,7 +268,7 @@ std::vector<IllegalCase> illegal_cases(const BuildCfg& cfg) {
   m2.c_addr = spad - 2 * line;
   matmul("matmul C past the scratchpad (RANGE)", m2);
 
-  cases.push_back({"post-process, not built", cmd_post(0x40, 0, 4, 4, 0, 8 * line, line)});
+  cases.push_back({"post-process of 4 by 4", cmd_post(0x40, 0, 4, 4, 0, 8 * line, line)});
 
   Cmd wait = cmd_wait(0x50, 0, 0);
   wait.bytes[1] = 1;
@@ -338,7 +336,7 @@ JM_TEST(illegal_commands) {
   tb.submit({cmd_fence(0x70), cmd_signal(0x71, 2, 5)});
   tb.wait_idle(budget(100));
   tb.compare_with_model();
-  tb.note(std::to_string(cases.size()) + " illegal commands");
+  tb.note(std::to_string(cases.size()) + " decode cases");
 }
 
 // tail writes during a halt are kept and run after CLEAR_ERROR

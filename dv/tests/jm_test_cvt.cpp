@@ -41,25 +41,13 @@ void Flow::load(uint32_t spad_addr, const std::vector<uint8_t>& data, uint32_t r
   if (row_bytes == 0) row_bytes = uint32_t(data.size());
   uint32_t rows = uint32_t(data.size() / row_bytes);
   tb.mem_write(next_source_, data.data(), data.size());
-  DmaArgs a;
-  a.row_bytes = row_bytes;
-  a.count1 = rows;
-  a.mem_addr = next_source_;
-  a.mem_stride1 = row_bytes;
-  a.spad_addr = spad_addr;
-  a.spad_stride1 = spad_stride ? spad_stride : row_bytes;
+  DmaArgs a = dma_rows(next_source_, spad_addr, row_bytes, rows, spad_stride ? spad_stride : row_bytes);
   add(cmd_load(tag(), a), data.size() / tb.cfg.bus_bytes + rows);
   next_source_ += (data.size() + 4095) / 4096 * 4096;
 }
 
 uint64_t Flow::store(uint32_t spad_addr, uint32_t row_bytes, uint32_t rows, uint32_t spad_stride) {
-  DmaArgs a;
-  a.row_bytes = row_bytes;
-  a.count1 = rows;
-  a.mem_addr = next_dest_;
-  a.mem_stride1 = row_bytes;
-  a.spad_addr = spad_addr;
-  a.spad_stride1 = spad_stride ? spad_stride : row_bytes;
+  DmaArgs a = dma_rows(next_dest_, spad_addr, row_bytes, rows, spad_stride ? spad_stride : row_bytes);
   uint64_t addr = next_dest_;
   uint64_t bytes = uint64_t(row_bytes) * rows;
   add(cmd_store(tag(), a), bytes / tb.cfg.bus_bytes + rows);

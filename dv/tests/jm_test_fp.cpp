@@ -133,12 +133,7 @@ FpLayout place(Tb& tb, const FpCase& fp, uint32_t spad_base, uint64_t mem_base, 
   mm.k = fp.k;
   uint32_t a_row = stored_bytes(fp.a_fmt, fp.k);
   uint32_t b_row = stored_bytes(fp.b_fmt, fp.n);
-  mm.a_stride = round_up(a_row, line) + fp.stride_pad * line;
-  mm.b_stride = round_up(b_row, line) + fp.stride_pad * line;
-  mm.c_stride = round_up(4 * fp.n, line) + fp.stride_pad * line;
-  mm.a_addr = round_up(spad_base, line);
-  mm.b_addr = mm.a_addr + uint64_t(fp.m) * mm.a_stride;
-  mm.c_addr = mm.b_addr + uint64_t(fp.k) * mm.b_stride;
+  place_operands(mm, round_up(spad_base, line), line, a_row, b_row, 4 * fp.n, fp.stride_pad);
   uint32_t next = uint32_t(mm.c_addr + uint64_t(fp.m) * mm.c_stride);
 
   out.a_packed = pack_rows(fp.a_fmt, fp.a, fp.m, fp.k);
@@ -178,22 +173,11 @@ std::vector<Cmd> load_commands(Tb& tb, const FpCase& fp, const FpLayout& layout,
   tb.mem_write(layout.a_mem, layout.a_packed.data(), layout.a_packed.size());
   tb.mem_write(layout.b_mem, layout.b_packed.data(), layout.b_packed.size());
   std::vector<Cmd> cmds;
-  DmaArgs load_a;
-  load_a.row_bytes = stored_bytes(fp.a_fmt, fp.k);
-  load_a.count1 = fp.m;
-  load_a.mem_addr = layout.a_mem;
-  load_a.mem_stride1 = load_a.row_bytes;
-  load_a.spad_addr = uint32_t(layout.mm.a_addr);
-  load_a.spad_stride1 = layout.mm.a_stride;
-  cmds.push_back(cmd_load(tag, load_a));
-  DmaArgs load_b;
-  load_b.row_bytes = stored_bytes(fp.b_fmt, fp.n);
-  load_b.count1 = fp.k;
-  load_b.mem_addr = layout.b_mem;
-  load_b.mem_stride1 = load_b.row_bytes;
-  load_b.spad_addr = uint32_t(layout.mm.b_addr);
-  load_b.spad_stride1 = layout.mm.b_stride;
-  cmds.push_back(cmd_load(uint16_t(tag + 1), load_b));
+  cmds.push_back(cmd_load(tag, dma_rows(layout.a_mem, uint32_t(layout.mm.a_addr),
+                                        stored_bytes(fp.a_fmt, fp.k), fp.m, layout.mm.a_stride)));
+  cmds.push_back(cmd_load(uint16_t(tag + 1),
+                          dma_rows(layout.b_mem, uint32_t(layout.mm.b_addr),
+                                   stored_bytes(fp.b_fmt, fp.n), fp.k, layout.mm.b_stride)));
   uint64_t scale_mem = layout.scale_mem;
   if (fp.a_scaled) {
     tb.mem_write(scale_mem, layout.a_scales.data(), layout.a_scales.size());
@@ -210,14 +194,8 @@ std::vector<Cmd> load_commands(Tb& tb, const FpCase& fp, const FpLayout& layout,
 }
 
 Cmd store_command(const FpCase& fp, const FpLayout& layout, uint16_t tag) {
-  DmaArgs store_c;
-  store_c.row_bytes = 4 * fp.n;
-  store_c.count1 = fp.m;
-  store_c.mem_addr = layout.c_mem;
-  store_c.mem_stride1 = store_c.row_bytes;
-  store_c.spad_addr = uint32_t(layout.mm.c_addr);
-  store_c.spad_stride1 = layout.mm.c_stride;
-  return cmd_store(tag, store_c);
+  return cmd_store(tag, dma_rows(layout.c_mem, uint32_t(layout.mm.c_addr), 4 * fp.n, fp.m,
+                                layout.mm.c_stride));
 }
 
 // passes times N tiles by the specification's pass and tile sizes

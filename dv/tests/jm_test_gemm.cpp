@@ -19,16 +19,9 @@ bool run_gemm(Tb& tb, const GemmShape& shape, const std::string& dump_name, int 
   mm.k = shape.k;
   mm.a_fmt = shape.a_fmt;
   mm.b_fmt = shape.b_fmt;
-  mm.a_stride = round_up(shape.k, line);
-  mm.b_stride = round_up(shape.n, line);
-  mm.c_stride = round_up(4 * shape.n, line);
-  uint64_t a_bytes = uint64_t(shape.m) * mm.a_stride;
-  uint64_t b_bytes = uint64_t(shape.k) * mm.b_stride;
+  place_operands(mm, 0, line, shape.k, shape.n, 4 * shape.n);
   uint64_t c_bytes = uint64_t(shape.m) * mm.c_stride;
-  if (a_bytes + b_bytes + c_bytes > tb.cfg.spad_bytes) return false;
-  mm.a_addr = 0;
-  mm.b_addr = a_bytes;
-  mm.c_addr = a_bytes + b_bytes;
+  if (mm.c_addr + c_bytes > tb.cfg.spad_bytes) return false;
 
   uint64_t a_mem = kSourceBase;
   uint64_t b_mem = kSourceBase + (uint64_t(shape.m) * shape.k + 4095) / 4096 * 4096;
@@ -40,27 +33,9 @@ bool run_gemm(Tb& tb, const GemmShape& shape, const std::string& dump_name, int 
   tb.mem_write(a_mem, a.data(), a.size());
   tb.mem_write(b_mem, b.data(), b.size());
 
-  DmaArgs load_a;
-  load_a.row_bytes = shape.k;
-  load_a.count1 = shape.m;
-  load_a.mem_addr = a_mem;
-  load_a.mem_stride1 = shape.k;
-  load_a.spad_addr = uint32_t(mm.a_addr);
-  load_a.spad_stride1 = mm.a_stride;
-  DmaArgs load_b;
-  load_b.row_bytes = shape.n;
-  load_b.count1 = shape.k;
-  load_b.mem_addr = b_mem;
-  load_b.mem_stride1 = shape.n;
-  load_b.spad_addr = uint32_t(mm.b_addr);
-  load_b.spad_stride1 = mm.b_stride;
-  DmaArgs store_c;
-  store_c.row_bytes = 4 * shape.n;
-  store_c.count1 = shape.m;
-  store_c.mem_addr = c_mem;
-  store_c.mem_stride1 = 4 * shape.n;
-  store_c.spad_addr = uint32_t(mm.c_addr);
-  store_c.spad_stride1 = mm.c_stride;
+  DmaArgs load_a = dma_rows(a_mem, uint32_t(mm.a_addr), shape.k, shape.m, mm.a_stride);
+  DmaArgs load_b = dma_rows(b_mem, uint32_t(mm.b_addr), shape.n, shape.k, mm.b_stride);
+  DmaArgs store_c = dma_rows(c_mem, uint32_t(mm.c_addr), 4 * shape.n, shape.m, mm.c_stride);
 
   uint64_t active_before = tb.read_counter(reg::kActiveLo);
   uint64_t model_active_before = tb.model.active_rows;

@@ -72,12 +72,7 @@ double measure_spad(Flow& flow, const PerfShape& s) {
   mm.n = s.n;
   mm.k = s.k;
   mm.output = s.out_fmt;
-  mm.a_stride = round_up(s.k, line);
-  mm.b_stride = round_up(s.n, line);
-  mm.c_stride = round_up(s.n * out_bytes(s.out_fmt), line);
-  mm.a_addr = 0;
-  mm.b_addr = uint64_t(s.m) * mm.a_stride;
-  mm.c_addr = mm.b_addr + uint64_t(s.k) * mm.b_stride;
+  place_operands(mm, 0, line, s.k, s.n, s.n * out_bytes(s.out_fmt));
   std::vector<uint8_t> a(size_t(s.m) * s.k);
   std::vector<uint8_t> b(size_t(s.k) * s.n);
   for (auto& byte : a) byte = uint8_t(tb.rng());

@@ -52,12 +52,7 @@ std::pair<uint32_t, uint32_t> add_fp_gemm(Flow& flow, const FpGemmArgs& g) {
   mm.m = g.m;
   mm.n = g.n;
   mm.k = g.k;
-  mm.a_stride = round_up(g.k, line);
-  mm.b_stride = round_up(g.n, line);
-  mm.c_stride = round_up(g.n * out_bytes(g.out_fmt), line);
-  mm.a_addr = g.spad_base;
-  mm.b_addr = mm.a_addr + uint64_t(g.m) * mm.a_stride;
-  mm.c_addr = mm.b_addr + uint64_t(g.k) * mm.b_stride;
+  place_operands(mm, g.spad_base, line, g.k, g.n, g.n * out_bytes(g.out_fmt));
   flow.load(uint32_t(mm.a_addr), a, g.k, mm.a_stride);
   flow.load(uint32_t(mm.b_addr), b, g.n, mm.b_stride);
   uint32_t passes = (g.k + 2 * tb.cfg.rows - 1) / tb.cfg.rows;
@@ -732,16 +727,7 @@ JM_TEST(pp_illegal) {
   a.rows = 0x10000;
   post("post 65,536 rows past the scratchpad (RANGE)", a);
 
-  MatmulArgs mm;
-  mm.m = 4;
-  mm.n = 4;
-  mm.k = 4;
-  mm.a_addr = 0;
-  mm.b_addr = 4 * line;
-  mm.c_addr = 8 * line;
-  mm.a_stride = line;
-  mm.b_stride = line;
-  mm.c_stride = line;
+  MatmulArgs mm = small_matmul(line);
   MatmulArgs m2 = mm;
   m2.output = kOutFp32 | kOutputScale;
   m2.vec_addr = 0x2204;

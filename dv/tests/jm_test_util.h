@@ -25,6 +25,41 @@ inline uint64_t budget(uint64_t work) { return 20000 + 40 * work; }
 
 inline uint32_t round_up(uint32_t value, uint32_t unit) { return (value + unit - 1) / unit * unit; }
 
+// rows packed in memory and spad_stride apart in the scratchpad
+inline DmaArgs dma_rows(uint64_t mem_addr, uint32_t spad_addr, uint32_t row_bytes, uint32_t rows,
+                        uint32_t spad_stride) {
+  DmaArgs args;
+  args.row_bytes = row_bytes;
+  args.count1 = rows;
+  args.mem_addr = mem_addr;
+  args.mem_stride1 = row_bytes;
+  args.spad_addr = spad_addr;
+  args.spad_stride1 = spad_stride;
+  return args;
+}
+
+// A, B and C one after another from base, each row padded to whole lines and pad_lines more;
+// M and K must be set
+inline void place_operands(MatmulArgs& mm, uint64_t base, uint32_t line, uint32_t a_row_bytes,
+                           uint32_t b_row_bytes, uint32_t c_row_bytes, uint32_t pad_lines = 0) {
+  mm.a_stride = round_up(a_row_bytes, line) + pad_lines * line;
+  mm.b_stride = round_up(b_row_bytes, line) + pad_lines * line;
+  mm.c_stride = round_up(c_row_bytes, line) + pad_lines * line;
+  mm.a_addr = base;
+  mm.b_addr = mm.a_addr + uint64_t(mm.m) * mm.a_stride;
+  mm.c_addr = mm.b_addr + uint64_t(mm.k) * mm.b_stride;
+}
+
+// INT8 matmul of 4 by 4 by 4 with A, B and C at lines 0, 4 and 8
+inline MatmulArgs small_matmul(uint32_t line) {
+  MatmulArgs mm;
+  mm.m = 4;
+  mm.n = 4;
+  mm.k = 4;
+  place_operands(mm, 0, line, 4, 4, 16);
+  return mm;
+}
+
 struct GemmShape {
   uint32_t m;
   uint32_t n;
