@@ -54,9 +54,10 @@ module jm_seq
   localparam int unsigned GROUP_ROWS_LOG2 = $clog2(GROUP_ROWS);
   localparam int unsigned READY_W = 12;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SEQ_IDLE,
     SEQ_PLAN,
+    SEQ_CHECK,
     SEQ_READY,
     SEQ_RUN
   } seq_state_e;
@@ -101,10 +102,68 @@ module jm_seq
   assign slots_free = (a_credit_q == 2'(SLOTS)) && (b_credit_q == 2'(SLOTS))
       && (c_credit_q == 2'(SLOTS));
 
-  // a staged command starts only when the buffers of the one before are free, because the
-  // two staging regions may overlap
+  // Buffers still held by earlier commands are kept as one span and one layout. A staged
+  // command starts at once when its buffers lie outside that span, or when they are exactly the
+  // same buffers, whose credits then pass from one command to the next in the same order.
+  // Otherwise it waits until every buffer is free.
+  typedef logic [SPAD_ADDR_W:0] span_t;
+  typedef struct packed {
+    spad_addr_t [1:0] a_slot;
+    spad_addr_t [1:0] b_slot;
+    spad_addr_t [1:0] c_slot;
+    span_t end_addr;
+  } layout_t;
+
+  logic staged;
+  layout_t layout;
+  span_t held_lo_q;
+  span_t held_hi_q;
+  logic held_exact_q;
+  layout_t held_layout_q;
+  logic apart_q;
+  logic same_q;
+
+  assign staged = cmd_q.a_mem || cmd_q.b_mem || cmd_q.c_mem;
+  assign layout = '{
+          a_slot: plan.a_slot,
+          b_slot: plan.b_slot,
+          c_slot: plan.c_slot,
+          end_addr: (span_t'(plan.c_slot[1]) << 1) - span_t'(plan.c_slot[0])
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apart_q <= 1'b0;
+      same_q  <= 1'b0;
+    end else if (state_q == SEQ_CHECK) begin
+      apart_q <= (layout.end_addr <= held_lo_q) || (held_hi_q <= span_t'(cmd_q.staging_base));
+      same_q  <= held_exact_q && (layout == held_layout_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_lo_q <= '0;
+      held_hi_q <= '0;
+      held_exact_q <= 1'b0;
+      held_layout_q <= '0;
+    end else if (run_start && staged) begin
+      if (slots_free) begin
+        held_lo_q <= span_t'(cmd_q.staging_base);
+        held_hi_q <= layout.end_addr;
+        held_exact_q <= 1'b1;
+        held_layout_q <= layout;
+      end else if (!same_q) begin
+        held_lo_q <= (span_t'(cmd_q.staging_base) < held_lo_q) ? span_t'(cmd_q.staging_base) :
+            held_lo_q;
+        held_hi_q <= (layout.end_addr > held_hi_q) ? layout.end_addr : held_hi_q;
+        held_exact_q <= 1'b0;
+      end
+    end
+  end
+
   assign run_start = (state_q == SEQ_READY) && !abort && !stop
-      && (slots_free || !(cmd_q.a_mem || cmd_q.b_mem || cmd_q.c_mem));
+      && (slots_free || !staged || apart_q || same_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,7 +181,8 @@ module jm_seq
     end else begin
       unique case (state_q)
         SEQ_IDLE:  if (cmd_accept) state_q <= SEQ_PLAN;
-        SEQ_PLAN:  if (plan_valid) state_q <= SEQ_READY;
+        SEQ_PLAN:  if (plan_valid) state_q <= SEQ_CHECK;
+        SEQ_CHECK: state_q <= SEQ_READY;
         SEQ_READY: if (run_start) state_q <= SEQ_RUN;
         SEQ_RUN:   if (!group_busy && !walk_busy) state_q <= SEQ_IDLE;
         default:   state_q <= SEQ_IDLE;
@@ -212,7 +272,6 @@ module jm_seq
       .rst_n              (rst_n),
       .abort              (abort),
       .stop               (stop),
-      .start              (run_start),
       .cmd                (cmd_q),
       .plan               (plan),
       .busy               (walk_busy),

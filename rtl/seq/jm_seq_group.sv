@@ -329,14 +329,14 @@ module jm_seq_group
       b_panel_q <= '0;
       b_panel_pos_q <= '0;
     end else if (abort) begin
-      state_q <= GROUP_IDLE;
+      state_q  <= GROUP_IDLE;
+      a_slot_q <= 1'b0;
+      b_slot_q <= 1'b0;
     end else begin
       unique case (state_q)
         GROUP_IDLE: begin
           if (start) begin
             state_q <= GROUP_BASE;
-            a_slot_q <= 1'b0;
-            b_slot_q <= 1'b0;
             a_res_row_q <= plan.a_slot[0];
             a_res_pos_q <= plan.a_slot[0];
             b_panel_pos_q <= '0;

@@ -7,7 +7,6 @@ module jm_seq_walk
     input logic abort,
     input logic stop,
 
-    input  logic         start,
     /* verilator lint_off UNUSEDSIGNAL */
     input  jm_mm_desc_t  cmd,
     input  jm_seq_plan_t plan,
@@ -234,12 +233,12 @@ module jm_seq_walk
     end
   end
 
-  // C buffer of each tile, in take order
+  // C buffer of each tile, in take order, continued across commands that share their buffers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_slot_q <= 1'b0;
       tile_c_slot_q <= 1'b0;
-    end else if (start || abort) begin
+    end else if (abort) begin
       c_slot_q <= 1'b0;
     end else if (c_credit_take) begin
       c_slot_q <= !c_slot_q;

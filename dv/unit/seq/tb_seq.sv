@@ -97,6 +97,7 @@ module tb_seq
 
   // expected tiles and passes
   typedef struct {
+    int cmd;
     int batch;
     int m0;
     int n0;
@@ -109,6 +110,7 @@ module tb_seq
   } pass_t;
 
   typedef struct {
+    int cmd;
     int batch;
     int m0;
     int n0;
@@ -117,6 +119,7 @@ module tb_seq
   } tile_t;
 
   jm_mm_desc_t cur;
+  jm_mm_desc_t cmds[int];
   pass_t exp_passes[$];
   tile_t exp_tiles[$];
   pass_t live_passes[$];
@@ -237,12 +240,12 @@ module tb_seq
     return in_memory ? mem_byte(addr) : spad[int'(addr) % SPAD];
   endfunction
 
-  function automatic logic [7:0] c_pattern(int batch, int m, int n, int byte_index);
-    return 8'(batch * 71 + m * 13 + n * 5 + byte_index * 3 + 1);
+  function automatic logic [7:0] c_pattern(int index, int batch, int m, int n, int byte_index);
+    return 8'(index * 29 + batch * 71 + m * 13 + n * 5 + byte_index * 3 + 1);
   endfunction
 
   // reference loop nest, the last N tile of a batch halving its tiles towards the floor
-  function automatic void expect_command(jm_mm_desc_t mm);
+  function automatic void expect_command(jm_mm_desc_t mm, int index);
     int t_all = tile_rows(mm);
     bit hold = resident_rows(mm) != 0;
     int floor_rows = (fp4(mm) && mm.a_trans) ? 2 * TILE_MIN : TILE_MIN;
@@ -259,6 +262,7 @@ module tb_seq
             t = t / 2;
             ramp_tiles++;
           end
+          tile.cmd = index;
           tile.batch = b;
           tile.m0 = m0;
           tile.n0 = n0;
@@ -267,6 +271,7 @@ module tb_seq
           exp_tiles.push_back(tile);
           for (int k0 = 0; k0 < int'(mm.k); k0 += kp) begin
             pass_t pass;
+            pass.cmd = index;
             pass.batch = b;
             pass.m0 = m0;
             pass.n0 = n0;
@@ -317,6 +322,7 @@ module tb_seq
   assign feed_seq_idle = (live_passes.size() == 0);
 
   task automatic check_row(pass_t want, jm_pass_t got, int m);
+    jm_mm_desc_t cur = cmds[want.cmd];
     for (int k = 0; k < want.k_valid; k++) begin
       int addr = got.a_trans ? int'(got.a_addr) + k * int'(got.a_stride) + elem_byte(cur, m)
                              : int'(got.a_addr) + m * int'(got.a_stride) + elem_byte(cur, k);
@@ -469,9 +475,9 @@ module tb_seq
           row_addr = (int'(drain.c_addr) + vpu_row * int'(drain.c_stride)) % SPAD;
           for (int n = 0; n < tile.n_valid; n++)
             for (int j = 0; j < ob; j++)
-              spad[(row_addr + n * ob + j) % SPAD] = c_pattern(tile.batch, tile.m0 + vpu_row,
+              spad[(row_addr + n * ob + j) % SPAD] = c_pattern(tile.cmd, tile.batch, tile.m0 + vpu_row,
                                                                tile.n0 + n, j);
-          if (cur.c_mem) drained_rows[row_addr] = 1'b1;
+          if (cmds[tile.cmd].c_mem) drained_rows[row_addr] = 1'b1;
           vpu_seq_row_done <= 1'b1;
           vpu_row++;
           if (vpu_row == tile.rows) begin
@@ -550,12 +556,35 @@ module tb_seq
     end
   end
 
-  // done of a command
+  // commands taken by the sequencer, counted at the clock edge
+  int accepted = 0;
+
+  always @(posedge clk) if (cmd_seq_mm_valid && cmd_seq_mm_ready) accepted++;
+
+  task automatic submit(jm_mm_desc_t mm);
+    int target = accepted + 1;
+    cmd_seq_mm <= mm;
+    cmd_seq_mm_valid <= 1'b1;
+    while (accepted < target) @(posedge clk);
+    cmd_seq_mm_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // done of a command, and the first prefetch of each job
+  int done_cycle[int];
+  int first_request[int];
+  jm_done_t done_log[$];
+
   always @(posedge clk) begin
     if (rst_n && seq_cmd_done_valid) begin
       done_count++;
       last_done = seq_cmd_done;
+      done_cycle[int'(seq_cmd_done.job.slot)] = cyc;
+      done_log.push_back(seq_cmd_done);
     end
+    if (rst_n && seq_dma_desc_valid && seq_dma_desc_ready && !seq_dma_desc.store
+        && !first_request.exists(int'(seq_dma_desc.job.slot)))
+      first_request[int'(seq_dma_desc.job.slot)] = cyc;
   end
 
   always @(posedge clk) cyc++;
@@ -659,7 +688,7 @@ module tb_seq
     return mm;
   endfunction
 
-  task automatic check_c(jm_mm_desc_t mm);
+  task automatic check_c(jm_mm_desc_t mm, int index);
     int ob = out_bytes(mm.out.out_fmt);
     for (int b = 0; b < int'(mm.batch); b++)
       for (int m = 0; m < int'(mm.m); m++)
@@ -667,9 +696,9 @@ module tb_seq
           for (int j = 0; j < ob; j++) begin
             longint addr = c_place(mm, b, m, n) + j;
             logic [7:0] got = mm.c_mem ? mem_byte(addr) : spad[int'(addr) % SPAD];
-            if (got != c_pattern(b, m, n, j)) begin
+            if (got != c_pattern(index, b, m, n, j)) begin
               fail($sformatf("C b%0d m %0d n %0d byte %0d is %02x, expected %02x", b, m, n, j, got,
-                             c_pattern(b, m, n, j)));
+                             c_pattern(index, b, m, n, j)));
               return;
             end
           end
@@ -695,9 +724,10 @@ module tb_seq
     int start_done = done_count;
     int start_cycle = cyc;
     cur = mm;
+    cmds[index] = mm;
     for (int i = 0; i < SPAD - SPAD / 8; i++) spad[i] = 8'($urandom);
     drained_rows.delete();
-    expect_command(cur);
+    expect_command(cur, index);
     requests = 0;
     error_at = -1;
     if (ending == 1 && (cur.a_mem || cur.b_mem || cur.c_mem)) error_at = $urandom_range(0, 3);
@@ -743,51 +773,140 @@ module tb_seq
                      exp_tiles.size()));
     if (cur.c_mem && drained_rows.size() != 0)
       fail($sformatf("command %0d left %0d rows of C not stored", index, drained_rows.size()));
-    check_c(cur);
+    check_c(cur, index);
     stored_tiles++;
   endtask
 
-  // 512 x 512 x 512 INT8 from memory, cycles from accept to done against the array cycles
-  task automatic rate_run(bit c_in_memory, int staging_kib);
+  // Two or three matmuls with every operand in memory, each handed over as soon as the
+  // sequencer takes it. Kind 0 repeats one shape in one region, so the buffers coincide, kind 1
+  // alternates between two regions that are apart, and kind 2 draws a new shape for each in
+  // regions that overlap by half.
+  int early_starts[3] = '{0, 0, 0};
+  int burst_commands = 0;
+  int burst_kind = -1;
+
+  // staged commands started while buffers of an earlier one were still held
+  always @(posedge clk)
+    if (burst_kind >= 0 && u_seq.run_start && u_seq.staged && !u_seq.slots_free)
+      early_starts[burst_kind]++;
+
+  int overlapped = 0;
+
+  task automatic run_burst(int first_index, int count, int kind);
+    int start_done = done_count;
+    int start_cycle = cyc;
+    jm_mm_desc_t shape;
+    drained_rows.delete();
+    done_log.delete();
+    requests = 0;
+    error_at = -1;
+    for (int i = 0; i < count; i++) begin
+      jm_mm_desc_t mm;
+      int index = first_index + i;
+      if (i == 0 || kind == 2) begin
+        shape = random_command(index);
+        {shape.c_mem, shape.b_mem, shape.a_mem} = 3'b111;
+        shape = place_command(shape);
+        shape.staging_bytes = (SPAD_ADDR_W + 1)'(SPAD / 8);
+      end
+      mm = shape;
+      mm.job.slot = 16'(index);
+      mm.a_addr += 48'(i * 64'h40_0000);
+      mm.b_addr += 48'(i * 64'h40_0000);
+      mm.c_addr += 48'(i * 64'h40_0000);
+      mm.staging_base = SPAD_ADDR_W'(SPAD - SPAD / 8 - ((kind == 1) ? (i % 2) * SPAD / 8 :
+                                                       (kind == 2) ? (i % 2) * SPAD / 16 : 0));
+      cmds[index] = mm;
+      expect_command(mm, index);
+    end
+    burst_kind = kind;
+    for (int i = 0; i < count; i++) submit(cmds[first_index + i]);
+    while (done_count < start_done + count && cyc - start_cycle < 400000) @(posedge clk);
+    if (done_count != start_done + count) begin
+      fail($sformatf("burst at command %0d: %0d of %0d done", first_index, done_count - start_done,
+                     count));
+      burst_kind = -1;
+      abort_engine();
+      return;
+    end
+    for (int i = 0; i < count; i++) begin
+      if (done_log[i].error || int'(done_log[i].job.slot) != first_index + i)
+        fail($sformatf("burst done %0d: job %0d error %0d", i, done_log[i].job.slot,
+                       done_log[i].error));
+      if (i > 0 && first_request[first_index + i] < done_cycle[first_index + i - 1])
+        overlapped++;
+    end
+    while (!seq_cmd_idle) @(posedge clk);
+    burst_kind = -1;
+    if (exp_passes.size() != 0 || exp_tiles.size() != 0)
+      fail($sformatf("burst at command %0d left %0d passes and %0d tiles", first_index,
+                     exp_passes.size(), exp_tiles.size()));
+    if (drained_rows.size() != 0)
+      fail($sformatf("burst at command %0d left %0d rows of C not stored", first_index,
+                     drained_rows.size()));
+    for (int i = 0; i < count; i++) check_c(cmds[first_index + i], first_index + i);
+    burst_commands += count;
+  endtask
+
+  // INT8 matmul of size cubed with A and B in memory, at a region of staging_kib at the top of
+  // the scratchpad, or the same size just below it
+  function automatic jm_mm_desc_t rate_command(int index, bit c_in_memory, int size,
+                                               int staging_kib, bit lower);
+    jm_mm_desc_t mm = '0;
+    mm.job.slot = 16'(index);
+    mm.a_fmt = FMT_INT8;
+    mm.b_fmt = FMT_INT8;
+    mm.out.out_fmt = c_in_memory ? OUT_INT32 : OUT_INT8;
+    mm.a_mem = 1'b1;
+    mm.b_mem = 1'b1;
+    mm.c_mem = c_in_memory;
+    mm.m = 17'(size);
+    mm.n = 17'(size);
+    mm.k = 17'(size);
+    mm.batch = 17'd1;
+    mm.a_addr = 48'(MEM_BASE);
+    mm.b_addr = 48'(MEM_BASE + 64'h100_0000);
+    mm.c_addr = c_in_memory ? 48'(MEM_BASE + 64'h200_0000) : 48'd0;
+    mm.a_stride = 24'(size);
+    mm.b_stride = 24'(size);
+    mm.c_stride = 24'(size * (c_in_memory ? 4 : 1));
+    mm.staging_bytes = (SPAD_ADDR_W + 1)'(staging_kib * 1024);
+    mm.staging_base = SPAD_ADDR_W'(SPAD - (lower ? 2 : 1) * staging_kib * 1024);
+    return mm;
+  endfunction
+
+  // count matmuls back to back, cycles from the first accept to the last done against the
+  // array cycles, with every other one in the lower region when apart is set
+  task automatic rate_run(bit c_in_memory, int size, int staging_kib, int count, bit apart);
     int start_cycle;
     int start_done = done_count;
-    longint ideal = longint'(512) * 512 * 512 / (R * C);
-    if (!c_in_memory && 512 * 512 + staging_kib * 1024 > SPAD) begin
+    longint ideal = longint'(count) * size * size * size / (R * C);
+    if (!c_in_memory && size * size + staging_kib * 1024 > SPAD) begin
       $display("[tb_seq] rate C in scratchpad staging %0d KiB: not run, C does not fit below it",
                staging_kib);
       return;
     end
-    cur = '0;
-    cur.job.slot = 16'hFFF;
-    cur.a_fmt = FMT_INT8;
-    cur.b_fmt = FMT_INT8;
-    cur.out.out_fmt = c_in_memory ? OUT_INT32 : OUT_INT8;
-    cur.a_mem = 1'b1;
-    cur.b_mem = 1'b1;
-    cur.c_mem = c_in_memory;
-    cur.m = 17'd512;
-    cur.n = 17'd512;
-    cur.k = 17'd512;
-    cur.batch = 17'd1;
-    cur.a_addr = 48'(MEM_BASE);
-    cur.b_addr = 48'(MEM_BASE + 64'h100_0000);
-    cur.c_addr = c_in_memory ? 48'(MEM_BASE + 64'h200_0000) : 48'd0;
-    cur.a_stride = 24'd512;
-    cur.b_stride = 24'd512;
-    cur.c_stride = c_in_memory ? 24'd2048 : 24'd512;
-    cur.staging_bytes = (SPAD_ADDR_W + 1)'(staging_kib * 1024);
-    cur.staging_base = SPAD_ADDR_W'(SPAD - staging_kib * 1024);
-    expect_command(cur);
-    cmd_seq_mm <= cur;
-    cmd_seq_mm_valid <= 1'b1;
-    @(posedge clk);
-    while (!cmd_seq_mm_ready) @(posedge clk);
-    cmd_seq_mm_valid <= 1'b0;
-    start_cycle = cyc;
-    while (done_count == start_done && cyc - start_cycle < 2000000) @(posedge clk);
-    $display("[tb_seq] rate C %s staging %0d KiB: %0d cycles for %0d array cycles, %0.1f%%",
-             c_in_memory ? "in memory" : "in scratchpad", staging_kib, cyc - start_cycle, ideal,
-             100.0 * ideal / (cyc - start_cycle));
+    for (int i = 0; i < count; i++) begin
+      cmds[4096 + i] = rate_command(4096 + i, c_in_memory, size, staging_kib, apart && i % 2 == 1);
+      expect_command(cmds[4096+i], 4096 + i);
+    end
+    start_cycle = cyc + 1;
+    for (int i = 0; i < count; i++) begin
+      cur = cmds[4096 + i];
+      submit(cur);
+    end
+    while (done_count < start_done + count && cyc - start_cycle < 4000000) @(posedge clk);
+    if (done_count < start_done + count)
+      fail($sformatf("rate run: %0d of %0d done, %0d passes and %0d tiles left",
+                     done_count - start_done, count, exp_passes.size(), exp_tiles.size()));
+    if (count == 1)
+      $display("[tb_seq] rate C %s staging %0d KiB: %0d cycles for %0d array cycles, %0.1f%%",
+               c_in_memory ? "in memory" : "in scratchpad", staging_kib, cyc - start_cycle, ideal,
+               100.0 * ideal / (cyc - start_cycle));
+    else
+      $display("[tb_seq] rate %0d x %0d cubed back to back, C %s, staging %0d KiB%s: %0d cycles for %0d array cycles, %0.1f%%",
+               count, size, c_in_memory ? "in memory" : "in scratchpad", staging_kib,
+               apart ? " twice" : "", cyc - start_cycle, ideal, 100.0 * ideal / (cyc - start_cycle));
     while (!seq_cmd_idle) @(posedge clk);
     exp_passes.delete();
     exp_tiles.delete();
@@ -811,11 +930,13 @@ module tb_seq
     if ($test$plusargs("rate")) begin
       perf = 1;
       void'($value$plusargs("latency=%d", latency));
-      rate_run(0, SPAD / 4096);
-      rate_run(0, SPAD / 2048);
-      rate_run(1, SPAD / 4096);
-      rate_run(1, SPAD / 2048);
-      rate_run(1, SPAD / 1024 - 1);
+      rate_run(0, 512, SPAD / 4096, 1, 0);
+      rate_run(0, 512, SPAD / 2048, 1, 0);
+      rate_run(1, 512, SPAD / 4096, 1, 0);
+      rate_run(1, 512, SPAD / 2048, 1, 0);
+      rate_run(1, 512, SPAD / 1024 - 1, 1, 0);
+      rate_run(1, 256, SPAD / 2048, 4, 0);
+      rate_run(1, 256, SPAD / 4096, 4, 1);
       $display("[tb_seq] %0d errors", errors);
       $finish;
     end
@@ -837,8 +958,15 @@ module tb_seq
                          resident_rows(mm) != 0));
       end
     end
+    for (int burst = 0; burst < 9; burst++)
+      run_burst(COMMANDS + 20 + 3 * burst, $urandom_range(2, 3), burst % 3);
+    if (early_starts[0] == 0 || early_starts[1] == 0)
+      fail($sformatf("no early start with shared buffers (%0d) or apart regions (%0d)",
+                     early_starts[0], early_starts[1]));
     $display("[tb_seq] %0d commands completed and checked, %0d ended by an error response, %0d aborted",
              stored_tiles, error_commands, abort_commands);
+    $display("[tb_seq] %0d commands back to back, started with buffers held: %0d shared, %0d apart, %0d in overlapping regions, %0d reading before the one ahead was done",
+             burst_commands, early_starts[0], early_starts[1], early_starts[2], overlapped);
     $display("[tb_seq] %0d planned with A resident, %0d shorter tiles, %0d rows read, %0d errors",
              resident_commands, ramp_tiles, checked_rows, errors);
     if (errors == 0) $display("PASS tb_seq");
