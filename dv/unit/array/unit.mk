@@ -9,7 +9,7 @@ ARRAY_ROWS_small := 3000
 ARRAY_SRC := rtl/jm_pkg.sv -f rtl/array/array.f -f rtl/colred/colred.f -f dv/sva/array.f \
 	dv/unit/pe/tb_lane_pkg.sv dv/unit/array/tb_array.sv
 
-.PHONY: test-array test-array-large test-array-small
+.PHONY: test-array test-array-large test-array-small test-array-round
 
 # the large array columns are one hierarchical block. The dataflow optimization is off because
 # its merged expressions need several GB per file in the C++ compiler, and the compile runs four
@@ -18,7 +18,7 @@ ARRAY_VFLAGS_large := -fno-dfg --build-jobs 4 --output-groups 0
 ARRAY_VFLAGS_small :=
 ARRAY_BUILDS ?= small
 
-test-array: $(foreach build,$(ARRAY_BUILDS),test-array-$(build))
+test-array: $(foreach build,$(ARRAY_BUILDS),test-array-$(build)) test-array-round
 
 test-array-large test-array-small: test-array-%:
 	@mkdir -p $(BUILD_DIR)/unit-array-$*
@@ -33,5 +33,27 @@ test-array-large test-array-small: test-array-%:
 	  $(BUILD_DIR)/unit-array-$*/Vtb_array +verilator+seed+$$seed +rows=$(ARRAY_ROWS_$*) \
 	    > $(BUILD_DIR)/unit-array-$*/seed$$seed.log 2>&1 || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|  |%Error|\[)" $(BUILD_DIR)/unit-array-$*/seed$$seed.log | head -n 30; \
+	done; \
+	exit $$status
+
+# The large build's E2M1 blocks round a narrow lane, which the small array never builds, so the
+# rounding stage is also run on its own at that width.
+ROUND_SEEDS := 1 2
+ROUND_SRC := rtl/jm_pkg.sv rtl/array/jm_prefix_add.sv rtl/colred/jm_colred_lzc.sv \
+	rtl/colred/jm_colred_round.sv dv/unit/pe/tb_lane_pkg.sv dv/unit/array/tb_colred_round.sv
+
+test-array-round:
+	@mkdir -p $(BUILD_DIR)/unit-array-round
+	@echo "test-array-round: build"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary -Wno-fatal --top-module tb_colred_round \
+	  --Mdir $(BUILD_DIR)/unit-array-round -o Vtb_colred_round $(ROUND_SRC) \
+	  > $(BUILD_DIR)/unit-array-round/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD_DIR)/unit-array-round/build.log; exit 1; }
+	@status=0; \
+	for seed in $(ROUND_SEEDS); do \
+	  echo "test-array-round: seed $$seed"; \
+	  $(BUILD_DIR)/unit-array-round/Vtb_colred_round +verilator+seed+$$seed \
+	    > $(BUILD_DIR)/unit-array-round/seed$$seed.log 2>&1 || status=1; \
+	  grep -E "^(ERROR|PASS|FAIL|  |%Error|\[)" $(BUILD_DIR)/unit-array-round/seed$$seed.log | head -n 30; \
 	done; \
 	exit $$status
