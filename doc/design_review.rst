@@ -147,8 +147,10 @@ The state of every test is in ``dv/tests/README.rst``.
        ``gemm_512_memory`` against 80% with A, B and C in memory at
        200-cycle latency, both builds);
        ``make seq-rate`` estimates the schedule against timing
-       stand-ins. C is stored in row groups behind the drain. Only a
-       matmul with a resident A runs its last N tile in shorter tiles.
+       stand-ins. C is stored in row groups behind the drain. Every
+       matmul halves the tiles of its last N tile down to T_MIN, and
+       ``make test-seq`` runs them on every placement of A and in every
+       input format.
    * - DR-11
      - high
      - Neither build can be laid out, nor the large build synthesized flat,
@@ -230,8 +232,11 @@ The state of every test is in ``dv/tests/README.rst``.
      - On abort or error drain, once the accumulator pipeline is empty,
        pending drains are cancelled and both halves released before idle
        is reported. While a half is owned, the release also waits
-       ARRAY_LAT + 8 cycles from the start of the abort, so that rows
-       already launched into the array reach the accumulator first.
+       ARRAY_LAT + COLRED_LAT + 1 cycles from the start of the abort, so
+       that rows already launched into the array reach the accumulator
+       first.
      - ``make test-acc`` (six mid-tile aborts); top-level
        ``abort_matmul`` and ``dr18_abort_mid_tile`` (aborts at a quarter,
-       a half and three quarters of the first tile, small build)
+       a half and three quarters of the first tile, small build), with
+       ``jm_acc_abort_chk`` asserting that no row of a released half is
+       left in the array or the reduction

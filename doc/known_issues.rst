@@ -13,10 +13,6 @@ Features not built
 
    * - Feature
      - State
-   * - Shorter last tiles without a resident A (DR-10)
-     - Not built. Only a matmul with a resident A runs its last N tile in
-       tiles of T_MIN rows, so in every other matmul the last drain and
-       store follow the last pass instead of overlapping it.
    * - make coverage, formal, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
@@ -74,7 +70,8 @@ Limits of what is built
        scratchpad arbiter.
      - The feeder is served ahead of the DMA in every bank, so the DMA
        rate during a matmul is the unit figure only where the feeder
-       leaves the bank free.
+       leaves the bank free. The top-level rate tests below measure the
+       rates behind the arbiter, on the small build only.
    * - The DMA completion-order proof (``make formal-dma``, task order) is
        bounded at 10 cycles, with engine stand-ins, order FIFOs of 4 and
        holding FIFOs of 2 entries.
@@ -93,12 +90,21 @@ Limits of what is built
    * - Decode accepts at most one command every two cycles.
      - A decode stage moves only into an empty stage, which keeps the
        ready path from dispatch short.
-   * - A matmul that stages operands starts its walk only when every
-       staging buffer of the matmul before it is free.
-     - The two staging regions may overlap, and the sequencer compares no
-       addresses. Back-to-back matmuls from memory therefore lose the
-       overlap of the second one's first reads with the first one's last
-       tile.
+   * - A matmul that stages operands starts while buffers of earlier
+       matmuls are held only when its buffers lie outside theirs or have
+       exactly the same slot addresses. Otherwise it waits until every
+       staging buffer is free.
+     - Buffers that overlap in part would need a check per buffer. With
+       a resident A, or with the same buffers, the next matmul still
+       waits for the credits of the buffers it needs, so on the large
+       build four 256 x 256 x 256 INT8 matmuls from memory reach 63.0% in
+       ``make seq-rate``.
+   * - The last N tile of each batch halves its tiles whenever fewer
+       than two tiles of M are left, for every matmul.
+     - With B streamed by K groups each added tile reads its groups of B
+       again. In ``make seq-rate`` the 512 cubed rows with a streamed A
+       moved by -0.4% to +0.6%. Halving hides each drain under the next
+       tile's passes only when a tile has 8 or more passes.
    * - A transposed A in memory is never held resident.
      - A resident transposed A would need one request of up to 65,536
        stored rows. It is streamed by K groups instead, at the rate that
@@ -119,15 +125,22 @@ Limits of what is built
        on the small build (32,930 cells) and 0.078 ns on the large build
        (31,084 cells). The worst path runs from the group walk's N count
        through the prefetch descriptor to the DMA port, inside the 0.52 ns
-       output delay of the SDC.
-   * - The accumulator's abort wait (ABORT_FLUSH, ARRAY_LAT + 8 cycles)
-       is a constant that matches the launch-to-column-0 latency of the
-       array and reduction.
-     - No assertion checks that the array is empty when the halves are
-       released. A change of the array or reduction latency must change
-       the constant with it. The release race it closes was found on the
-       large build (``random_ring_errors``, seed 2323) and exists on the
-       small build with a 16-cycle window.
+       output delay of the SDC. The halved tiles and the start with held
+       buffers (commits ea85d45 and b79cc29) have not been timed. Both
+       decide in a cycle of their own from registers (the tile height in
+       the group walk, the layout comparison before the start).
+   * - The accumulator's abort wait (ABORT_FLUSH, ARRAY_LAT + COLRED_LAT
+       + 1 cycles) relies on ``COLRED_LAT`` in ``jm_pkg``, which
+       ``jm_colred_col`` does not use to set its own stage count.
+     - ``jm_acc_abort_chk``, bound to the top, asserts that a row on the
+       array edge reaches the column 0 port exactly ARRAY_LAT + COLRED_LAT
+       cycles later, and that no row of a half is in the array or the
+       reduction when an abort releases that half. A change of the
+       reduction latency is therefore caught only by the top-level tests,
+       because the unit testbenches do not bind this checker. The release
+       race that the wait closes was found on the large build
+       (``random_ring_errors``, seed 2323) and exists on the small build
+       with a 16-cycle window.
    * - The accumulator's drain relies on the register-file macro holding
        its read data until the next read.
      - The team's model of fakeregfile_128x64 holds it. This must be
@@ -503,6 +516,20 @@ Verification
      - One load at a time gave 0.937 to 0.940 beats per cycle there,
        close to the bound of 0.95, so the run at latency 200 (0.541 with
        one load at a time) is the one that separates the designs.
+   * - DMA rates behind the scratchpad arbiter
+     - ``dma_load_stream_64k``, ``dma_store_stream_64k`` and
+       ``dma_load_beside_matmul`` were run on the small build only, and
+       passed (figures in ``dv/tests/README.rst``). For loads beside a
+       matmul the specification gives no figure, so 0.95 of the longer
+       one's rate is the test's own. ``dma_load_stream_64k`` on the small
+       build compares only the last four of its eight loads with the
+       model.
+   * - ``abort_every_engine`` on the large build
+     - The stimulus was changed so that the four kinds of burst overlap
+       on both builds (semaphore release of the test's own loads and
+       stores, tiles of T_MIN rows). On the small build they overlap for
+       360 to 600 cycles per round. The change has not been run on the
+       large build, so the test stays in ``known_failures.txt`` there.
 
 Targets
 -------

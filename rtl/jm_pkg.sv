@@ -57,6 +57,8 @@ package jm_pkg;
   localparam int unsigned L_ACC = 24;
   localparam int unsigned SPAD_RD_LAT = 4;
   localparam int unsigned FP32_MUL_LAT = 5;
+  // cycles from the array middle to the accumulator port
+  localparam int unsigned COLRED_LAT = 7;
   localparam int unsigned SFU_LATENCY = 91;
   localparam int unsigned SPAD_ADDR_W = 20;
   localparam int unsigned SPAD_REQUESTERS = 7;

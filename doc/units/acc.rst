@@ -74,7 +74,7 @@ The first drain row is valid four cycles after the last-row marker has been writ
 Abort
 ~~~~~
 
-While ``cmd_eng_abort`` is 1 the update pipeline runs on. Rows that the feeder launched before the abort are still inside the array and invisible on the ports, so while a half is owned the accumulator first waits ARRAY_LAT + 8 cycles (41 large, 17 small) from the first abort cycle, which is one cycle more than a row needs from its launch to column 0. With no half owned no row can be in flight and there is no wait, so an abort while idle still completes at once. Once that wait has passed and no update is on the ports or in any slice, the drain queue, the running drain and the row register are cleared and both ownership flags drop. ``acc_seq_idle`` is 1 when no update is on the ports or in a slice, no drain is queued or running, no row is waiting and, during an abort, the wait has passed.
+While ``cmd_eng_abort`` is 1 the update pipeline runs on. Rows that the feeder launched before the abort are still inside the array and invisible on the ports, so while a half is owned the accumulator first waits ARRAY_LAT + COLRED_LAT + 1 cycles (41 large, 17 small) from the first abort cycle, which is one cycle more than a row needs from the array edge to the column 0 port. ``jm_acc_abort_chk``, bound to the top, asserts that latency and that no row of a released half is left in the array or the reduction. With no half owned no row can be in flight and there is no wait, so an abort while idle still completes at once. Once that wait has passed and no update is on the ports or in any slice, the drain queue, the running drain and the row register are cleared and both ownership flags drop. ``acc_seq_idle`` is 1 when no update is on the ports or in a slice, no drain is queued or running, no row is waiting and, during an abort, the wait has passed.
 
 Post-processor
 --------------

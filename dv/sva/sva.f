@@ -9,4 +9,6 @@ dv/sva/jm_fifo_bind.sv
 dv/sva/jm_seq_dma_chk.sv
 dv/sva/jm_seq_bind.sv
 -f dv/sva/acc.f
+dv/sva/jm_acc_abort_chk.sv
+dv/sva/jm_acc_abort_bind.sv
 -f dv/sva/sfu.f
