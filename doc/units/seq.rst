@@ -38,14 +38,18 @@ A command is planned in six cycles after it is accepted. A pass covers Kp values
    * - 4
      - G, space of A and C beside two B panels
    * - 5
-     - B panels, then slot addresses and row strides
+     - B panels, then slot addresses, row strides and the floor of h
    * - 6
      - plan valid, the group walk may start
 
 Loop nest
 ---------
 
-``jm_seq_group`` keeps one position per operand and loop level and produces one group record per K group. A group that reads from memory first takes its buffer credits, then requests its A and B blocks, and is pushed into a two-entry group queue. ``jm_seq_walk`` pops the records in order. With a resident A, the M tiles of the first N tile of each batch are T_MIN rows high (sub-tiles), and so are those of the last N tile when B is in the scratchpad or held in panels. The other N tiles use T.
+``jm_seq_group`` keeps one position per operand and loop level and produces one group record per K group. A group that reads from memory first takes its buffer credits, then requests its A and B blocks, and is pushed into a two-entry group queue. ``jm_seq_walk`` pops the records in order.
+
+Each N tile starts with tiles of height h = T. With a resident A, the first N tile of each batch uses h = T_MIN (sub-tiles), so that computing follows the arriving rows. In the last N tile of each batch, of every matmul, h is halved before a tile whenever M - m0 < 2h and h is above the floor. The floor is T_MIN, or 2 T_MIN for a transposed E2M1 A, which is the height of one transpose block of the feeder. The 512 x 512 x 512 INT8 matmul at T = 512 thus ends with tiles of 256, 128, 64 and 64 rows on the large build.
+
+A drain takes C / L cycles per row (4 on both builds, with L post-processor lanes) and a tile of h rows takes h ceil(K / Kp) cycles of passes. Because the accumulator has two halves, a tile must finish draining before the tile after next can be taken. Halving keeps each drain within the passes of the following tile when ceil(K / Kp) is 8 or more, so only the drain and store of the last short tile follow the last pass. With B streamed by K groups, each added tile reads its groups of B once more. Each tile spends one cycle in the group walk to set h, and each N tile one more to reload it.
 
 .. list-table::
    :header-rows: 1
@@ -66,22 +70,22 @@ Loop nest
      - Nt e, or Nt b_stride with b_trans
      - Nt o
    * - M tile
-     - ceil(M / T), or ceil(M / T_MIN) in sub-tiled N tiles
-     - T a_stride, or T e with a_trans
+     - one per tile of height h
+     - h a_stride, or h e with a_trans
      - back to the N tile start
-     - T c_stride
+     - h c_stride
    * - K group
      - ceil(K / (G Kp))
      - G Kp e, or G Kp a_stride with a_trans
      - G Kp b_stride, or G Kp e with b_trans
      -
 
-Here e is the element size (1/2 byte for E2M1) and o the output element size. The scale addresses move as before: the A scales by T ceil(K/32) per M tile, the B scales by Nt ceil(K/32) per N tile, and both by G Kp / 32 per K group. Batches do not move the scales or the vectors.
+Here e is the element size (1/2 byte for E2M1) and o the output element size. The scale addresses move as before: the A scales by h ceil(K/32) per M tile, the B scales by Nt ceil(K/32) per N tile, and both by G Kp / 32 per K group. Batches do not move the scales or the vectors.
 
 Prefetch requests
 -----------------
 
-Every request is one DMA descriptor of count2 = 1 with the job of the matmul. A transposed operand is staged in its stored orientation, so the block is a set of stored rows in either case. m0, n0 and k0 are the origin of the group, rows = min(T, M - m0) and kv = min(G Kp, K - k0).
+Every request is one DMA descriptor of count2 = 1 with the job of the matmul. A transposed operand is staged in its stored orientation, so the block is a set of stored rows in either case. m0, n0 and k0 are the origin of the group, rows = min(h, M - m0) and kv = min(G Kp, K - k0).
 
 .. list-table::
    :header-rows: 1
@@ -136,7 +140,7 @@ A group is walked once its requests have landed. The first group of a tile waits
    * - a_scale_addr, b_scale_addr
      - a_scale_addr + m0 ceil(K/32) + k/32, b_scale_addr + n0 ceil(K/32) + k/32
    * - rows
-     - min(T, M - m0), with T_MIN for T in sub-tiled N tiles
+     - min(h, M - m0)
    * - k_valid
      - min(Kp, K - k)
    * - n_valid
@@ -177,7 +181,14 @@ A buffer is reused only after every row of the passes that read it has been laun
      - at the take of a tile
      - when the store of the tile's last row group has completed
 
-A group waits for its requests to land (the last request of a group marks it in the queue of request kinds). A command that stages operands starts only when every buffer of the command before it is free, because the two staging regions may overlap.
+A group waits for its requests to land (the last request of a group marks it in the queue of request kinds).
+
+A command that stages operands may start while buffers of earlier commands are still held. The sequencer keeps the span from the staging base to the end of the C buffers of every staged command started since all buffers were last free, and the slot addresses of those commands if they are all the same. A new staged command starts at once in either of two cases:
+
+* its buffers lie outside that span, or
+* its A, B and C slots have exactly the same addresses as those held.
+
+Otherwise it starts when every buffer is free. In the second case a buffer passes from one command to the next through its credit. The slot of each kind alternates across commands and is reset only by an abort, so the slot taken next is always the one released first. The check takes one cycle after the plan is valid.
 
 Drains and completion
 ---------------------
@@ -208,60 +219,95 @@ The group addresses are kept in registers that advance by the stride shifted lef
 Rate
 ----
 
-``make seq-rate`` runs the 512 x 512 x 512 INT8 matmul with A and B in memory on both builds against timing stand-ins: a drain of rows x C / L cycles whose rows are reported one by one as they finish, and a memory of 200 cycles latency whose reads and writes each move the bus width per cycle, or less for rows shorter than 1 KiB (64 bursts in flight), one request after another. These are estimates of the sequencer's schedule, not measurements of the block. The small build's scratchpad cannot hold C in INT8 below a staging region, so those rows are not run.
+``make seq-rate`` runs the 512 x 512 x 512 INT8 matmul with A and B in memory on both builds against timing stand-ins: a drain of rows x C / L cycles whose rows are reported one by one as they finish, and a memory of 200 cycles latency whose reads and writes each move the bus width per cycle, or less for rows shorter than 1 KiB (64 bursts in flight), one request after another. It then runs four 256 x 256 x 256 INT8 matmuls with A, B and C in memory back to back, once in one staging region and once alternating between two regions of half the size. These are estimates of the sequencer's schedule, not measurements of the block. The small build's scratchpad cannot hold C in INT8 below a staging region, so those rows are not run.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
+     - Matmul
      - C placement and output
      - Staging region
      - Cycles
      - Array cycles / cycles
    * - large
+     - 512 cubed
      - scratchpad, INT8
      - 256 KiB
-     - 66,284
-     - 49.4%
+     - 65,539
+     - 50.0%
    * - large
+     - 512 cubed
      - scratchpad, INT8
      - 512 KiB
-     - 36,205
+     - 36,207
      - 90.5%
    * - large
+     - 512 cubed
      - memory, INT32
      - 256 KiB
-     - 65,718
-     - 49.9%
+     - 65,997
+     - 49.7%
    * - large
+     - 512 cubed
      - memory, INT32
      - 512 KiB
-     - 36,663
+     - 36,665
      - 89.4%
    * - large
+     - 512 cubed
      - memory, INT32
      - 1,023 KiB
-     - 36,663
+     - 36,665
      - 89.4%
+   * - large
+     - 4 x 256 cubed
+     - memory, INT32
+     - 512 KiB
+     - 26,013
+     - 63.0%
+   * - large
+     - 4 x 256 cubed
+     - memory, INT32
+     - 2 x 256 KiB
+     - 26,497
+     - 61.8%
    * - small
+     - 512 cubed
      - memory, INT32
      - 64 KiB
-     - 923,318
-     - 56.8%
+     - 928,899
+     - 56.4%
    * - small
+     - 512 cubed
      - memory, INT32
      - 128 KiB
-     - 879,373
-     - 59.6%
+     - 882,064
+     - 59.4%
    * - small
+     - 512 cubed
      - memory, INT32
      - 255 KiB
-     - 593,554
-     - 88.3%
+     - 593,412
+     - 88.4%
+   * - small
+     - 4 x 256 cubed
+     - memory, INT32
+     - 128 KiB
+     - 280,422
+     - 93.5%
+   * - small
+     - 4 x 256 cubed
+     - memory, INT32
+     - 2 x 64 KiB
+     - 471,721
+     - 55.6%
 
 With C in memory the large build gains about 1,400 cycles from row-group stores. When each tile was stored whole after its done, the same target gave 86.0% and 85.3% at 512 and 1,023 KiB with a stand-in that reported the done as the drain began. On the small build, groups of 16 rows gave 81.5% at 255 KiB and whole-tile stores 88.1%, which is why both builds store 64 rows at a time.
 
-On the large build A stays resident only from 512 KiB. With 256 KiB it is streamed once per N tile in rows of G Kp bytes, which the 64 reads in flight at 200 cycles cannot carry at the array's rate. About 2,300 of the large build's lost cycles lie before the first pass, where the first B panel of 64-byte rows arrives at about 20 bytes per cycle. On the small build A is never resident for this matmul, and the 255 KiB region reaches G = 8, whose 128-byte rows keep the 16-byte bus full.
+The halved tiles of the last N tile move the 512 cubed figures by 0.6% or less against the sequencer without them (commit 9e084a5). With a resident A the large build already ran its last N tile in T_MIN tiles, and on the small build the saving of about 1,500 cycles at the end is 0.3% of a run bound by memory. Where A is streamed, each added tile reads B again. The small build's 64 KiB and 128 KiB rows and the large build's 256 KiB row with C in memory lost 0.2% to 0.4%, and the large build's 256 KiB row with C in the scratchpad gained 0.6%. Before commands could start with buffers held (commit ea85d45), the back-to-back rows gave 59.7% (27,464 cycles) in both cases on the large build, and 93.1% (281,480 cycles) and 55.5% (472,660 cycles) on the small build. With a resident A the next command still waits for both A credits, so on the large build it starts reading only after the last row of the one before has been launched.
+
+On the large build A stays resident only from 512 KiB. With 256 KiB it is streamed once per N tile in rows of G Kp bytes, which the 64 reads in flight at 200 cycles cannot carry at the array's rate. About 2,300 of the large build's lost cycles lie before the first pass, where the first B panel of 64-byte rows arrives at about 20 bytes per cycle, and about 1,300 between the first and second N tile, where the second panel is queued behind the A rows of the first N tile. On the small build A is never resident for this matmul, and the 255 KiB region reaches G = 8, whose 128-byte rows keep the 16-byte bus full.
 
 Errors and abort
 ----------------
