@@ -438,9 +438,10 @@ Verification
        the abort handshake of the command processor guarantees, and a
        module-level proof cannot see that protocol. Mutant 47 is waived
        without a proof: it rounds the stored length of an E2M1 row down
-       instead of up, and ``make test-seq`` draws no E2M1 command, so an
-       odd E2M1 row is never staged there. The sequencer testbench needs
-       E2M1 commands with odd lengths to catch it.
+       instead of up. ``make test-seq`` now draws E2M1 commands with odd
+       lengths, and with this mutant applied by hand its small build
+       failed on seeds 1 and 2, but ``make mutants`` has not been run
+       since, so the waiver stands.
    * - Mutant rows whose lines moved
      - Later changes moved the lines of rows 8, 13 to 16, 18, 21, 22 and
        27 to 30, and ``run.py`` finds each by its text. The text of rows
