@@ -22,9 +22,9 @@ export SYNTH_BLACKBOXES = $(JM_BLACKBOXES)
 export SYNTH_CANONICALIZE_TCL = $(if $(filter 1,$(JM_KEEP_UNITS)),$(JM_ROOT)/syn/keep_units.tcl)
 export SDC_FILE = $(JM_ROOT)/syn/jm_mxu.sdc
 
-# the feeder's read FIFOs hold 8 entries of up to 519 bits in the large build and
-# are meant as flops, so the flow's memory guard is raised above them
-export SYNTH_MEMORY_MAX_BITS = 8192
+# the feeder's column buffer holds two tiles of 64 columns of 512 bits in the large
+# build (65,536 bits) and is meant as flops, so the flow's memory guard is raised to it
+export SYNTH_MEMORY_MAX_BITS = 65536
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -68,7 +68,7 @@ The formats of a pass set its shape. FP8 on the small build runs the array as tw
 Scratchpad reads
 ----------------
 
-Each of the three ports (``SPAD_FEED_ACT``, ``SPAD_FEED_WT``, ``SPAD_FEED_SCALE``) has a walker that generates line addresses and a reader that issues one line read per cycle from a registered request. A reader holds 8 credits, which cover its request register, its reads in flight and its landing buffer of 8 lines. Read data therefore always has room when it returns, 4 cycles (SPAD_RD_LAT) after the request was accepted. Requests may wait on ready for any number of cycles. Every landed line keeps the byte offset of its row, so the consumers select the bytes they need.
+Each of the three ports (``SPAD_FEED_ACT``, ``SPAD_FEED_WT``, ``SPAD_FEED_SCALE``) has a walker that generates line addresses and a reader that issues one line read per cycle from a registered request. A walker places each address in a two-entry request queue and advances whenever the queue has room. The reader takes the head of the queue, or the walker's address directly when the queue is empty, so the queue adds no cycle. The walker's counters therefore never wait on the reader's ready, which is derived from the scratchpad grant late in the cycle. A reader holds 8 credits, which cover its request register, its reads in flight and its landing buffer of 8 lines. Read data therefore always has room when it returns, 4 cycles (SPAD_RD_LAT) after the request was accepted. Requests may wait on ready for any number of cycles. Every landed line keeps the byte offset of its row, so the consumers select the bytes they need.
 
 The activation walker reads rows m < rows of A at ``a_addr + m * a_stride``. The weight walker first reads the B scale groups of the pass and then rows k < k_valid of B at ``b_addr + k * b_stride``. In split mode it reads row r and then row r + R before moving to row r + 1, so that the writer receives the two rows of one array row back to back. The A scale walker reads one scale group per row when the pass is ``a_scaled``.
 

@@ -44,6 +44,13 @@ module jm_feed_walk
   typedef logic [DIM_W-1:0] dim_t;
   typedef logic [LINE_ADDR_W-1:0] line_t;
 
+  typedef struct packed {
+    line_t line;
+    jm_feed_meta_t meta;
+  } request_t;
+
+  localparam int unsigned QUEUE_DEPTH = 2;
+
   dim_t item_q;
   logic second_q;
   addr_t scale_ofs_q;
@@ -56,6 +63,10 @@ module jm_feed_walk
   addr_t data_ofs_q;
   logic [4:0] block_q;
   addr_t block_ofs;
+  request_t queue_q[QUEUE_DEPTH];
+  logic queue_wr_q;
+  logic queue_rd_q;
+  logic [1:0] queue_count_q;
 
   logic [4:0] data_blocks;
   logic scale_left;
@@ -63,7 +74,13 @@ module jm_feed_walk
   logic block_last;
   logic scale_active;
   logic data_active;
-  logic fire;
+  logic walk_valid;
+  line_t walk_line;
+  jm_feed_meta_t walk_meta;
+  logic advance;
+  logic queue_empty;
+  logic queue_push;
+  logic queue_pop;
   logic last_req;
   // address bits above the scratchpad size wrap out
   /* verilator lint_off UNUSEDSIGNAL */
@@ -103,32 +120,71 @@ module jm_feed_walk
   // data rows, split passes alternate row r with row r + R, and each further
   // block of a transposed pass starts one line on
   assign upper_ofs = addr_t'({pass_data_stride, ROWS_LOG2'(0)});
-  // the block offset is the block count in lines, so no offset adder sits behind the grant
+  // the block offset is the block count in lines
   assign block_ofs = addr_t'({block_q, LINE_OFS_W'(0)});
   assign data_addr = pass_data_addr + block_ofs + data_ofs_q + (pair_upper_q ? upper_ofs : '0);
   assign pair_has_upper = (pair_row_q + dim_t'(ROWS)) < pass_data_lines;
 
   always_comb begin
-    req_meta = '0;
+    walk_meta = '0;
     if (scale_active) begin
-      req_line = need_first ? first_line : end_line;
-      req_meta.scale = 1'b1;
+      walk_line = need_first ? first_line : end_line;
+      walk_meta.scale = 1'b1;
     end else begin
-      req_line = data_addr[LINE_OFS_W+:LINE_ADDR_W];
-      req_meta.offset = FEED_OFS_W'(data_addr[LINE_OFS_W-1:0]);
-      req_meta.trans = pass_data_trans;
+      walk_line = data_addr[LINE_OFS_W+:LINE_ADDR_W];
+      walk_meta.offset = FEED_OFS_W'(data_addr[LINE_OFS_W-1:0]);
+      walk_meta.trans = pass_data_trans;
     end
   end
 
-  assign req_valid = pass_valid && !flush && ((scale_active && scale_emit) || data_active);
-  assign fire = req_valid && req_ready;
+  // the walk advances while the request queue has room and never waits on ready,
+  // because ready comes late in the cycle from the scratchpad grant
+  assign walk_valid = pass_valid && !flush && ((scale_active && scale_emit) || data_active);
+  assign advance = walk_valid && (queue_count_q != 2'(QUEUE_DEPTH));
   assign scale_step = pass_valid && !flush && scale_active
-      && (scale_emit ? (fire && !(need_first && straddle)) : 1'b1);
+      && (scale_emit ? (advance && !(need_first && straddle)) : 1'b1);
   assign block_last = (line_q == pass_data_lines - 1'b1);
   assign last_req = scale_active ? (item_last && !data_left) :
       (block_last && (block_q == data_blocks - 1'b1) && !scale_left);
-  assign pass_done = scale_active ? (scale_step && last_req) : data_active ? (fire && last_req) :
+  assign pass_done = scale_active ? (scale_step && last_req) : data_active ? (advance && last_req) :
       (pass_valid && !flush);
+
+  // request queue, bypassed when empty so that an idle walker adds no cycle
+  assign queue_empty = (queue_count_q == '0);
+  assign req_valid = !flush && (queue_empty ? walk_valid : 1'b1);
+  assign req_line = queue_empty ? walk_line : queue_q[queue_rd_q].line;
+  assign req_meta = queue_empty ? walk_meta : queue_q[queue_rd_q].meta;
+  assign queue_pop = !flush && !queue_empty && req_ready;
+  assign queue_push = advance && !(queue_empty && req_ready);
+
+  // the slot is written on every advance, so only the pointer waits for ready
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      queue_q[queue_wr_q] <= '{line: walk_line, meta: walk_meta};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr_q <= 1'b0;
+      queue_rd_q <= 1'b0;
+      queue_count_q <= '0;
+    end else if (flush) begin
+      queue_wr_q <= 1'b0;
+      queue_rd_q <= 1'b0;
+      queue_count_q <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_wr_q <= !queue_wr_q;
+      end
+      if (queue_pop) begin
+        queue_rd_q <= !queue_rd_q;
+      end
+      if (queue_push != queue_pop) begin
+        queue_count_q <= queue_push ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
+      end
+    end
+  end
 
   // the last scale line survives the pass, so that the next pass of the tile
   // does not read it again
@@ -141,13 +197,13 @@ module jm_feed_walk
       last_valid_q <= 1'b0;
       stale_q      <= 1'b1;
     end else begin
-      if (scale_active && fire) begin
+      if (scale_active && advance) begin
         last_valid_q <= 1'b1;
-        last_line_q  <= req_line;
+        last_line_q  <= walk_line;
       end
       if (pass_done) begin
         stale_q <= 1'b1;
-      end else if (scale_active && fire) begin
+      end else if (scale_active && advance) begin
         stale_q <= 1'b0;
       end
     end
@@ -173,20 +229,20 @@ module jm_feed_walk
       data_ofs_q <= '0;
       block_q <= '0;
     end else if (scale_active) begin
-      if (fire) begin
+      if (advance) begin
         second_q <= need_first && straddle;
       end
       if (scale_step) begin
         item_q <= item_q + 1'b1;
         scale_ofs_q <= scale_ofs_q + addr_t'(pass_scale_stride);
       end
-    end else if (fire && block_last) begin
+    end else if (advance && block_last) begin
       line_q <= '0;
       pair_row_q <= '0;
       pair_upper_q <= 1'b0;
       data_ofs_q <= '0;
       block_q <= block_q + 1'b1;
-    end else if (fire) begin
+    end else if (advance) begin
       line_q <= line_q + 1'b1;
       if (pass_data_interleave && !pair_upper_q && pair_has_upper) begin
         pair_upper_q <= 1'b1;
