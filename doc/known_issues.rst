@@ -528,9 +528,12 @@ Verification
    * - ``abort_every_engine`` on the large build
      - The stimulus was changed so that the four kinds of burst overlap
        on both builds (semaphore release of the test's own loads and
-       stores, tiles of T_MIN rows). On the small build they overlap for
-       360 to 600 cycles per round. The change has not been run on the
-       large build, so the test stays in ``known_failures.txt`` there.
+       stores, tiles of T_MIN rows). On the small build, with the RTL of
+       commit 90a1c9f and the abort held off, they overlapped for 360 to
+       600 cycles per round, and the test passed 20 seeds on commit
+       073500d. The change has not been run on the large build (a build
+       of commit 345a48e stopped when a compiler process ran out of
+       memory), so the test stays in ``known_failures.txt`` there.
 
 Targets
 -------
