@@ -9,11 +9,19 @@ The command processor (``jm_cmd``) fetches commands from the ring, decodes them,
    * - Module
      - Contents
    * - ``jm_cmd``
-     - issue, retirement queue, engine queues, stop point, records, drain, sweep and halt
+     - issue, engine queues, scoreboard registration and releases, signal writes
+   * - ``jm_cmd_control``
+     - fetch restart, stop point, drain, sweep and halt, abort, semaphores and status
+   * - ``jm_cmd_retire``
+     - retirement queue, record and signal write requests
    * - ``jm_cmd_fetch``
      - ring reads, prefetch buffer of PREFETCH_DEPTH (4) commands
    * - ``jm_cmd_decode``
-     - five-stage field, extent and range decode
+     - five-stage decode pipeline, extent products and sums
+   * - ``jm_cmd_decode_fields``
+     - opcode and field checks, extent terms of every unit
+   * - ``jm_cmd_decode_output``
+     - limit and staging checks, cause, descriptors and scoreboard ranges
    * - ``jm_cmd_ranges``
      - registration of one command's ranges, one beat per cycle
    * - ``jm_cmd_queue``
@@ -21,7 +29,7 @@ The command processor (``jm_cmd``) fetches commands from the ring, decodes them,
    * - ``jm_cmd_write``
      - record and signal writes, RECORD_DEPTH (4) outstanding
    * - ``jm_cmd_pkg``
-     - depths, range and queue types
+     - depths, range, queue, decode stage and control state types
 
 Issue
 -----
@@ -132,11 +140,13 @@ Verification
      - an abort while the DMA, the sequencer and the post-processor each hold a command, then a new ring
    * - record error with records in flight
      - the record of slot 5 fails with later records in flight; earlier records are exact, later ones are either absent or exact, RING_HEAD stays at 5, and after CLEAR_ERROR every record is rewritten
+   * - issue rate
+     - 200 waits on a satisfied semaphore with a memory that is always ready at zero latency, printing the cycles per issued command
 
 Formal proof
 ------------
 
-``make formal-cmd`` runs SymbiYosys on ``jm_cmd`` with its own ``jm_cmd_queue``, ``jm_cmd_ranges``, ``jm_cmd_write`` and ``jm_fifo`` instances. Fetch and decode are replaced by stand-ins in ``dv/unit/cmd/formal``. The fetch stand-in offers one command per cycle from free bits until RING_TAIL, and the decode stand-in passes it on in the same cycle with a free kind, semaphore value and range. The three engines take descriptors whenever their free ready is set, complete held commands in any order with or without an error, and drop every held command while ``cmd_eng_abort`` is asserted. Grants, registration ready and scoreboard idle are free inputs.
+``make formal-cmd`` runs SymbiYosys on ``jm_cmd`` with its own ``jm_cmd_control``, ``jm_cmd_retire``, ``jm_cmd_queue``, ``jm_cmd_ranges``, ``jm_cmd_write`` and ``jm_fifo`` instances. Fetch and decode are replaced by stand-ins in ``dv/unit/cmd/formal``. The fetch stand-in offers one command per cycle from free bits until RING_TAIL, and the decode stand-in passes it on in the same cycle with a free kind, semaphore value and range. The three engines take descriptors whenever their free ready is set, complete held commands in any order with or without an error, and drop every held command while ``cmd_eng_abort`` is asserted. Grants, registration ready and scoreboard idle are free inputs.
 
 The ring has 8 slots and RING_TAIL is fixed after reset. CMD_ID_W is 3, as in the product, so every retirement entry can be in use. CTRL.ABORT is free, and no other register is written. Every write response is OKAY, so record and signal write errors are not part of the proof.
 

@@ -4,6 +4,9 @@ package jm_cmd_pkg;
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned RETIRE_DEPTH = 1 << CMD_ID_W;
   localparam int unsigned RECORD_DEPTH = 4;
+  localparam int unsigned RQ_COUNT_W = $clog2(RETIRE_DEPTH + 1);
+  localparam int unsigned REC_COUNT_W = $clog2(RECORD_DEPTH + 1);
+  localparam int unsigned CMD_ENGINES = 3;
   localparam int unsigned DMA_QUEUE_DEPTH = 4;
   localparam int unsigned MM_QUEUE_DEPTH = 2;
   localparam int unsigned PP_QUEUE_DEPTH = 2;
@@ -82,6 +85,30 @@ package jm_cmd_pkg;
     logic [EXT_Y_W-1:0] y2;
   } jm_extent_t;
 
+  // decode stage 1, the field checks and the extent terms of every unit
+  typedef struct packed {
+    jm_cmd_raw_t raw;
+    jm_cmd_kind_e kind;
+    logic opcode_bad;
+    logic field_bad;
+    logic check_stride;
+    jm_extent_t [EXTENT_UNITS-1:0] unit;
+  } jm_dec_fields_t;
+
+  // command fields carried past the extent sums
+  typedef struct packed {
+    jm_cmd_raw_t raw;
+    jm_cmd_kind_e kind;
+    logic opcode_bad;
+    logic field_bad;
+  } jm_dec_carry_t;
+
+  typedef struct packed {
+    logic used;
+    logic in_memory;
+    logic [EXT_END_W-1:0] extent_end;
+  } jm_extent_end_t;
+
   // record or signal write
   typedef struct packed {
     logic signal;
@@ -89,6 +116,26 @@ package jm_cmd_pkg;
     logic [AXI_ADDR_W-1:0] mem_addr;
     logic [31:0] value;
   } jm_cmd_wr_req_t;
+
+  typedef enum logic [1:0] {
+    CMD_RUN = 2'd0,
+    CMD_DRAIN = 2'd1,
+    CMD_SWEEP = 2'd2,
+    CMD_FINISH = 2'd3
+  } jm_cmd_state_e;
+
+  // ring control state seen by issue and retirement
+  typedef struct packed {
+    jm_cmd_state_e state;
+    logic abort_req;
+    logic aborting;
+    logic stop;
+    logic [CMD_ID_W-1:0] stop_id;
+    logic rec_error;
+    logic eng_abort;
+    logic [SLOT_W-1:0] head;
+    logic [SLOT_W-1:0] sweep_end;
+  } jm_cmd_ctl_t;
 
   // retirement queue entry
   typedef struct packed {

@@ -436,8 +436,8 @@ module jm_ctrl_tb
     if (cycles > WATCHDOG_CYCLES) begin
       $display("FAIL watchdog after %0d cycles", cycles);
       $display("  head %0d tail %0d fetch %0d state %0d stop %0d queue %0d granted %b dec %0d",
-               u_cmd.head_q, regs_cmd_ctrl.tail, u_cmd.fetch_slot, u_cmd.state_q, u_cmd.stop_q,
-               u_cmd.rq_count_q, sb_cmd_granted, u_cmd.dec_valid);
+               u_cmd.ctl.head, regs_cmd_ctrl.tail, u_cmd.fetch_slot, u_cmd.ctl.state, u_cmd.ctl.stop,
+               u_cmd.rq_count, sb_cmd_granted, u_cmd.dec_valid);
       $display("  axil aw %0d/%0d w %0d/%0d b %0d/%0d ar %0d/%0d r %0d/%0d", s_axil_awvalid,
                s_axil_awready, s_axil_wvalid, s_axil_wready, s_axil_bvalid, s_axil_bready,
                s_axil_arvalid, s_axil_arready, s_axil_rvalid, s_axil_rready);

@@ -611,6 +611,36 @@ task automatic test_records_pipelined();
   u_mem.max_latency = 20;
 endtask
 
+// waits on a zero semaphore with an always-ready memory at zero latency, so the issue rate is
+// set by fetch, decode and the record writer
+task automatic test_issue_rate();
+  longint unsigned first = 0;
+  longint unsigned last = 0;
+  int unsigned issued = 0;
+  int unsigned count = 200;
+  $display("test issue rate");
+  setup_ring(8);
+  u_mem.min_latency = 0;
+  u_mem.max_latency = 0;
+  u_mem.ready_percent = 100;
+  for (int i = 0; i < count; i++) push_cmd(sem_cmd(OP_SEM_WAIT, 16'(16'hF000 + i), 4, 0), STAT_DONE);
+  doorbell();
+  while (issued < count) begin
+    @(negedge clk);
+    if (u_cmd.dec_valid && u_cmd.dec_ready) begin
+      if (issued == 0) first = cycles;
+      last = cycles;
+      issued++;
+    end
+  end
+  wait_idle();
+  check_records("issue rate");
+  $display("  %0d waits issued in %0d cycles, %0.2f cycles per command", count, last - first + 1,
+           real'(last - first) / real'(count - 1));
+  u_mem.ready_percent = 70;
+  u_mem.max_latency = 20;
+endtask
+
 // a failed record with later records in flight: those may land, the head stops at the failed
 // slot, and after CLEAR_ERROR the commands from there run again and write their records again
 task automatic test_record_error_pipelined();
@@ -760,6 +790,7 @@ initial begin
   test_dr14();
   test_dr3();
   test_records_pipelined();
+  test_issue_rate();
   test_record_error_pipelined();
   test_abort_every_engine();
   test_reset();

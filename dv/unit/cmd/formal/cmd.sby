@@ -17,9 +17,9 @@ stop: abc bmc3
 cover: smtbmc yices
 
 [script]
-order: read_slang jm_pkg.sv jm_fifo.sv jm_cmd_pkg.sv jm_cmd_queue.sv jm_cmd_ranges.sv jm_cmd_write.sv jm_cmd.sv fetch_standin.sv decode_standin.sv jm_cmd_formal.sv --top jm_cmd_formal -G STRICT_STOP=0
-stop: read_slang jm_pkg.sv jm_fifo.sv jm_cmd_pkg.sv jm_cmd_queue.sv jm_cmd_ranges.sv jm_cmd_write.sv jm_cmd.sv fetch_standin.sv decode_standin.sv jm_cmd_formal.sv --top jm_cmd_formal -G STRICT_STOP=1
-cover: read_slang jm_pkg.sv jm_fifo.sv jm_cmd_pkg.sv jm_cmd_queue.sv jm_cmd_ranges.sv jm_cmd_write.sv jm_cmd.sv fetch_standin.sv decode_standin.sv jm_cmd_formal.sv --top jm_cmd_formal -G STRICT_STOP=0
+order: read_slang jm_pkg.sv jm_fifo.sv jm_cmd_pkg.sv jm_cmd_queue.sv jm_cmd_ranges.sv jm_cmd_write.sv jm_cmd_control.sv jm_cmd_retire.sv jm_cmd.sv fetch_standin.sv decode_standin.sv jm_cmd_formal.sv --top jm_cmd_formal -G STRICT_STOP=0
+stop: read_slang jm_pkg.sv jm_fifo.sv jm_cmd_pkg.sv jm_cmd_queue.sv jm_cmd_ranges.sv jm_cmd_write.sv jm_cmd_control.sv jm_cmd_retire.sv jm_cmd.sv fetch_standin.sv decode_standin.sv jm_cmd_formal.sv --top jm_cmd_formal -G STRICT_STOP=1
+cover: read_slang jm_pkg.sv jm_fifo.sv jm_cmd_pkg.sv jm_cmd_queue.sv jm_cmd_ranges.sv jm_cmd_write.sv jm_cmd_control.sv jm_cmd_retire.sv jm_cmd.sv fetch_standin.sv decode_standin.sv jm_cmd_formal.sv --top jm_cmd_formal -G STRICT_STOP=0
 prep -top jm_cmd_formal
 
 [files]
@@ -29,6 +29,8 @@ prep -top jm_cmd_formal
 ../../../../rtl/cmd/jm_cmd_queue.sv
 ../../../../rtl/cmd/jm_cmd_ranges.sv
 ../../../../rtl/cmd/jm_cmd_write.sv
+../../../../rtl/cmd/jm_cmd_control.sv
+../../../../rtl/cmd/jm_cmd_retire.sv
 ../../../../rtl/cmd/jm_cmd.sv
 fetch_standin.sv
 decode_standin.sv

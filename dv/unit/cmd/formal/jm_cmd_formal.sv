@@ -207,11 +207,11 @@ module jm_cmd_formal
       (issue_kind == KIND_PP);
   assign issue_target = (issue_kind == KIND_MM) ? 2'd1 : (issue_kind == KIND_PP) ? 2'd2 : 2'd0;
   assign push = u_cmd.rq_push;
-  assign push_id = u_cmd.rq_wr_q;
+  assign push_id = u_cmd.rq_wr;
   assign pop = u_cmd.rq_pop;
-  assign pop_id = u_cmd.rq_rd_q;
-  assign oldest_id = u_cmd.rq_rd_q;
-  assign finish = (u_cmd.state_q == 2'd3);
+  assign pop_id = u_cmd.rq_rd;
+  assign oldest_id = u_cmd.rq_rd;
+  assign finish = (u_cmd.ctl.state == 2'd3);
 
   // engine stand-ins take descriptors and complete them in any order, and drop all on abort
   logic [ENGINES-1:0][IDS-1:0] held_q;
@@ -264,7 +264,7 @@ module jm_cmd_formal
     fail_now = issue && (issue_kind == KIND_FAIL);
     fail_now_id = push_id;
     for (int e = 0; e < ENGINES; e++) begin
-      if (done_valid[e] && eng_error[e] && (u_cmd.state_q == 2'd0) && (!fail_now || age(
+      if (done_valid[e] && eng_error[e] && (u_cmd.ctl.state == 2'd0) && (!fail_now || age(
               eng_done_id[e], oldest_id
           ) < age(
               fail_now_id, oldest_id
@@ -296,7 +296,7 @@ module jm_cmd_formal
         if (accept[e]) begin
           dispatched_q[eng_id[e]] <= 1'b1;
         end
-        if (done_valid[e] && u_cmd.state_q == 2'd0) begin
+        if (done_valid[e] && u_cmd.ctl.state == 2'd0) begin
           complete_q[eng_done_id[e]] <= 1'b1;
         end
       end
@@ -304,7 +304,7 @@ module jm_cmd_formal
         live_q[pop_id] <= 1'b0;
         next_pop_q     <= next_pop_q + 1'b1;
       end
-      if (fail_now && !u_cmd.aborting_q) begin
+      if (fail_now && !u_cmd.ctl.aborting) begin
         fail_q <= 1'b1;
         if (!fail_q || age(fail_now_id, oldest_id) < age(fail_id_q, oldest_id)) begin
           fail_id_q <= fail_now_id;
