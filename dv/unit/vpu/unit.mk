@@ -4,7 +4,8 @@ UNIT_TESTS += test-vpu
 
 VPU_UNIT_DIR := dv/unit/vpu
 
-$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul: rtl/jm_pkg.sv rtl/common/jm_fp32_mul.sv \
+$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul: rtl/jm_pkg.sv rtl/common/jm_lzc.sv rtl/common/jm_valid_pipe.sv \
+		rtl/common/jm_fp32_mul.sv \
 		$(VPU_UNIT_DIR)/tb_fp32_mul.sv $(VPU_UNIT_DIR)/jm_vpu_ref.cpp
 	@mkdir -p $(@D)
 	@echo "test-vpu fp32 multiply: build"
@@ -20,7 +21,8 @@ $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt: rtl/jm_pkg.sv rtl/vpu/jm_vpu_tofp.sv rtl/vpu/
 	  -Mdir $(@D) -o Vtb_cvt $^ > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
-VPU_REDUCE_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fp32_add.sv rtl/vpu/jm_vpu_pipe.sv \
+VPU_REDUCE_SOURCES := rtl/jm_pkg.sv rtl/common/jm_lzc.sv rtl/common/jm_valid_pipe.sv \
+	rtl/common/jm_fp32_add.sv rtl/vpu/jm_vpu_pipe.sv \
 	rtl/vpu/jm_vpu_delay.sv rtl/vpu/jm_vpu_combine.sv rtl/vpu/jm_vpu_pair.sv rtl/vpu/jm_vpu_reduce.sv \
 	$(VPU_UNIT_DIR)/tb_reduce.sv $(VPU_UNIT_DIR)/jm_vpu_ref.cpp
 vpu_lanes_large := 16
