@@ -47,6 +47,29 @@ def sequential(work, timeout):
     return "not proved"
 
 
+def reachable(work, timeout):
+    # a miter of both sides from the same initial state, whose output ABC's pdr proves never rises
+    script = ("read_rtlil gold/design.il; rename design gold; "
+              "read_rtlil gate/design.il; rename design gate; "
+              "miter -equiv -flatten gold gate miter; hierarchy -top miter; "
+              "flatten; opt_clean; memory_map; techmap; setundef -zero -init; dffunmap; aigmap; "
+              "opt_clean; write_aiger -zinit miter.aig")
+    with (work / "miter.log").open("w") as handle:
+        if subprocess.run(["yosys", "-q", "-p", script], cwd=work, stdout=handle,
+                          stderr=subprocess.STDOUT).returncode != 0:
+            return "miter does not map"
+    log = work / "pdr.log"
+    try:
+        with log.open("w") as handle:
+            subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; pdr; print_status"], cwd=work,
+                           stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out (not proved)"
+    if "Property proved" in log.read_text(errors="replace"):
+        return "proved equivalent"
+    return "not proved"
+
+
 def prove(row, timeout):
     work = Path("build/mutants/equiv") / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
@@ -62,6 +85,8 @@ def prove(row, timeout):
 
     if row["method"] == "dsec":
         return row, sequential(work, timeout)
+    if row["method"] == "pdr":
+        return row, reachable(work, timeout)
 
     # the mutated register itself differs, so only what it drives is compared
     unmatched = work / "unmatched.txt"
