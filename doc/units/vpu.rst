@@ -8,6 +8,36 @@ one beat of L columns per cycle. A beat enters at the issue stage, passes the
 lane arithmetic and the special-function unit, and leaves as L output codes
 that are packed into scratchpad lines.
 
+Blocks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``jm_vpu``
+     - lane input stages, special-function unit, beat credit, idle
+   * - ``jm_vpu_intake``
+     - drain queue and vector request queue, two entries each
+   * - ``jm_vpu_vec``
+     - channel scale and bias buffers of the drains
+   * - ``jm_vpu_src``
+     - source, vector and row-value reader of a post-process command
+   * - ``jm_vpu_rd``
+     - scratchpad read port, request holding register, response owner
+   * - ``jm_vpu_issue``
+     - post-process command register, job and beat position, issue register
+   * - ``jm_vpu_lane_in``
+     - one lane up to the special function
+   * - ``jm_vpu_lanes_out``
+     - reciprocal register, normalize and conversion of every lane, row reductions
+   * - ``jm_vpu_out``
+     - beat queue, line packer, reduction lines, write port, completions
+   * - ``jm_vpu_pkg``
+     - records passed between the blocks (``drain_ctrl_t``, ``vec_req_t``,
+       ``ctrl_t``, ``operands_t``, ``src_beat_t``)
+
 Lane pipeline
 -------------
 
@@ -23,7 +53,7 @@ which leaves every value unchanged, so every beat has the same latency.
      - Latency (cycles)
      - Operation
    * - issue
-     - ``jm_vpu``
+     - ``jm_vpu_issue``
      - 1
      - beat register, operands selected
    * - to FP32
@@ -156,11 +186,10 @@ On the large build every beat is a chunk, and the partial of chunk j + 4
 must wait for the result of chunk j. The issue stage therefore inserts one
 idle cycle after every fourth beat of a row when a reduction is selected.
 
-Sizes and rates
----------------
+Sizes
+-----
 
-The figures below follow from the structure. No test measures the drain
-or post-process rate on its own.
+The figures below follow from the structure.
 
 .. list-table::
    :header-rows: 1
@@ -187,6 +216,35 @@ or post-process rate on its own.
      - 1 per 4 beats
      - 0
 
+Rates
+-----
+
+``make test-vpu`` measures the post-process rate as the source beats taken
+per cycle between the first and the last beat of one command, with FP32
+input and output and a scratchpad that is always ready. Every row reads
+its scale and bias lines again through the one read port, which takes one
+line per cycle. On the large build a vector line holds the columns of one
+beat, so each vector adds a line read to every beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Large
+     - Small
+   * - 16 rows of 16 beats
+     - 1.000
+     - 1.000
+   * - 16 rows of 16 beats, chan_scale
+     - 0.507
+     - 1.000
+   * - 16 rows of 16 beats, chan_scale and bias
+     - 0.340
+     - 0.680
+   * - 4 rows of 2,064 (large) or 1,028 (small) columns, chan_scale and bias
+     - not run
+     - 0.669
+
 Verification
 ------------
 
@@ -195,6 +253,19 @@ conversion lane (``jm_vpu_tofp`` and ``jm_vpu_cvt``) against a C++
 conversion written from the specification, with every input kind, output
 format and overflow mode, and ``jm_vpu_reduce`` with 16 and 4 lanes against
 a C++ reduction in the order of the specification, on rows of 1 to 300
-columns with NaN, infinities and both zeros. The drain path is checked by ``make test-acc`` and
-the whole unit by the top-level tests. ``dv/sva/jm_vpu_chk.sv`` checks the
-handshakes, row order and queue credits.
+columns with NaN, infinities and both zeros.
+
+It also runs the whole unit (``dv/unit/vpu/tb_vpu.sv``) on both builds with
+40 random post-process commands per seed (one seed on the large build,
+three on the small build). Each command is run by the reference model
+through its ring and by the design against a scratchpad whose read and
+write ports accept a request with a probability of 30% to 100%, and the
+whole scratchpad is compared byte for byte after every command. The
+commands draw every input kind and output format, row_max, row_sum,
+sub_exp, normalize, chan_scale, bias and the special functions, with 1 to
+10 rows of 1 to 400 (large) or 160 (small) columns, and 1 to 6 rows of up
+to 4,128 (large) or 2,056 (small) columns.
+
+The drain path is checked by ``make test-acc`` and the whole unit by the
+top-level tests. ``dv/sva/jm_vpu_chk.sv`` checks the handshakes, row order
+and queue credits in every simulation that holds the unit.
