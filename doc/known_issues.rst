@@ -87,9 +87,19 @@ Limits of what is built
        write errors are not explored, and an error drain with a younger
        command still in its engine is beyond the bound. ``jm_cmd_chk``
        asserts the same properties in every simulation.
-   * - Decode accepts at most one command every two cycles.
-     - A decode stage moves only into an empty stage, which keeps the
-       ready path from dispatch short.
+   * - A ring of short commands is issued at most one command every two
+       cycles on the large build and one every four cycles on the small
+       build (``make test-ctrl``, issue rate, and ``make test-top``,
+       ``cmd_rate_waits``).
+     - Decode takes one command per cycle, but records are written every
+       second cycle. ``jm_cmd_write`` starts a write only once the W beat
+       of the one before is taken, and the AXI master takes that beat one
+       cycle after its AW. Retirement holds issue to the record rate. On
+       the small build a command is also fetched in four beats.
+   * - The output queue of decode puts a two-way multiplexer, selected by
+       a flop, in front of the issue logic.
+     - Neither ``jm_cmd`` nor a top has been synthesized since this
+       change, so its timing at 2.08 ns is not known.
    * - A matmul that stages operands starts while buffers of earlier
        matmuls are held only when its buffers lie outside theirs or have
        exactly the same slot addresses. Otherwise it waits until every
@@ -171,12 +181,10 @@ Limits of what is built
        multiplier stages, meets 2.08 ns with 0.574 ns of slack, and a
        single CORDIC stage with 0.343 ns.
    * - A post-process with chan_scale or bias reads its vector lines again
-       for every row.
+       for every row, one scale and one bias line per source line.
      - The vectors of a post-process row can be far longer than the C
-       words the drain buffers hold. With 16 rows of 16 beats, such a
-       command runs at 0.507 beats per cycle with chan_scale and
-       0.340 with both vectors on the large build, and at 0.680 with
-       both on the small build (``make test-vpu``).
+       words the drain buffers hold. Such a command runs at one half or
+       one third of the beat rate.
    * - A post-process with normalize spends one extra beat per row.
      - The row value passes through the special-function unit as a
        reciprocal ahead of the row.
@@ -423,9 +431,7 @@ Verification
        block inside its parent. CI runs the top-level tests and the array
        test on the small build.
    * - Post-process command on the large build
-     - ``make test-vpu`` runs 40 random post-process commands on the large
-       build against the model at the unit level. At the top level they
-       are covered only by ``make test-top-large`` outside CI, which passes
+     - Covered only by ``make test-top-large`` outside CI, which passes
        the conversion, post-process and softmax tests of
        ``top_large.list``. CI runs them on the small build.
    * - INT8 sums at K = 65,536 with operands in the scratchpad

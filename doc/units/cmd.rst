@@ -17,7 +17,7 @@ The command processor (``jm_cmd``) fetches commands from the ring, decodes them,
    * - ``jm_cmd_fetch``
      - ring reads, prefetch buffer of PREFETCH_DEPTH (4) commands
    * - ``jm_cmd_decode``
-     - five-stage decode pipeline, extent products and sums
+     - decode pipeline, extent products and sums, output queue of two commands
    * - ``jm_cmd_decode_fields``
      - opcode and field checks, extent terms of every unit
    * - ``jm_cmd_decode_output``
@@ -30,6 +30,35 @@ The command processor (``jm_cmd``) fetches commands from the ring, decodes them,
      - record and signal writes, RECORD_DEPTH (4) outstanding
    * - ``jm_cmd_pkg``
      - depths, range, queue, decode stage and control state types
+
+Decode
+------
+
+Decode is a pipeline of four register stages followed by an output queue of two commands. The stages hold the field checks with the extent terms of every unit (``jm_cmd_decode_fields``), the products of counts and strides with the stride checks, the pair sums, and the extent ends. The limit and staging checks, the cause, the descriptors and the scoreboard ranges (``jm_cmd_decode_output``) are computed from the last stage as the command is written into the queue. A command can be issued five cycles after it leaves the prefetch buffer.
+
+All four stages move together while the queue has room or the last stage is empty. This condition is taken from flops only, so the issue decision never reaches the prefetch buffer in the same cycle, and issue itself moves only the read pointer and count of the queue. Decode therefore takes one command per cycle for as long as issue takes one per cycle. When the queue is full and the last stage holds a command, the whole pipeline waits, empty stages included. A restart empties the stages and the queue.
+
+A ring of short commands is not limited by decode. On the small build fetch reads a command in four beats of the 128-bit bus, and on both builds the record writer starts one record every two cycles, which holds retirement, and so issue, to the same rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target and test
+     - Ring
+     - Build
+     - Cycles per command
+   * - ``make test-top``, ``cmd_rate_waits``
+     - 255 waits, memory latency of one cycle, always ready
+     - small
+     - 4.08
+   * - ``make test-ctrl``, issue rate
+     - 200 waits, memory latency of zero, address and write data ready always asserted
+     - large
+     - 1.96 to 1.98 (three seeds)
+   * - ``make test-ctrl``, issue rate
+     - 200 waits, memory latency of zero, address and write data ready always asserted
+     - small
+     - 4.90 to 5.14 (three seeds)
 
 Issue
 -----

@@ -17,7 +17,9 @@ module jm_cmd_decode
     output jm_cmd_dec_t out_cmd
 );
 
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned SUM_W = EXT_PRODUCT_W + 1;
 
   typedef struct packed {
@@ -37,30 +39,45 @@ module jm_cmd_decode
   } partial_t;
 
   // stage handshake
-  // a stage moves only into an empty stage, so no ready path runs through the pipeline and
-  // the dispatch decision never reaches the prefetch buffer in the same cycle
+  // every stage moves together while the output queue has room, so the ready seen by fetch
+  // comes from flops and dispatch reaches only the queue pointers
   logic [STAGES-1:0] valid_q;
-  logic [STAGES-1:0] move;
+  logic [QUEUE_COUNT_W-1:0] count_q;
+  logic write_q;
+  logic read_q;
+  logic advance;
+  logic push;
+  logic pop;
 
-  always_comb begin
-    move[STAGES-1] = valid_q[STAGES-1] && out_ready;
-    for (int i = 0; i < STAGES - 1; i++) begin
-      move[i] = valid_q[i] && !valid_q[i+1];
-    end
-  end
-
-  assign in_ready  = !valid_q[0];
-  assign out_valid = valid_q[STAGES-1];
+  assign advance = (count_q != QUEUE_COUNT_W'(QUEUE_DEPTH)) || !valid_q[STAGES-1];
+  assign push = advance && valid_q[STAGES-1];
+  assign pop = out_valid && out_ready;
+  assign in_ready = advance;
+  assign out_valid = (count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+      count_q <= '0;
+      write_q <= 1'b0;
+      read_q  <= 1'b0;
     end else if (flush) begin
       valid_q <= '0;
+      count_q <= '0;
+      write_q <= 1'b0;
+      read_q  <= 1'b0;
     end else begin
-      valid_q[0] <= (valid_q[0] && !move[0]) || (in_valid && in_ready);
-      for (int i = 1; i < STAGES; i++) begin
-        valid_q[i] <= (valid_q[i] && !move[i]) || move[i-1];
+      if (advance) begin
+        valid_q <= {valid_q[STAGES-2:0], in_valid};
+      end
+      if (push) begin
+        write_q <= !write_q;
+      end
+      if (pop) begin
+        read_q <= !read_q;
+      end
+      if (push != pop) begin
+        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
       end
     end
   end
@@ -79,7 +96,7 @@ module jm_cmd_decode
   jm_dec_fields_t s1_q;
 
   always_ff @(posedge clk) begin
-    if (in_ready) begin
+    if (advance) begin
       s1_q <= s1_next;
     end
   end
@@ -100,7 +117,7 @@ module jm_cmd_decode
   end
 
   always_ff @(posedge clk) begin
-    if (move[0]) begin
+    if (advance && valid_q[0]) begin
       s2_carry_q.raw <= s1_q.raw;
       s2_carry_q.kind <= s1_q.kind;
       s2_carry_q.opcode_bad <= s1_q.opcode_bad;
@@ -121,7 +138,7 @@ module jm_cmd_decode
   jm_dec_carry_t s3_carry_q;
 
   always_ff @(posedge clk) begin
-    if (move[1]) begin
+    if (advance && valid_q[1]) begin
       s3_carry_q <= s2_carry_q;
       for (int u = 0; u < EXTENT_UNITS; u++) begin
         s3_q[u].used <= s2_q[u].used;
@@ -137,7 +154,7 @@ module jm_cmd_decode
   jm_dec_carry_t s4_carry_q;
 
   always_ff @(posedge clk) begin
-    if (move[2]) begin
+    if (advance && valid_q[2]) begin
       s4_carry_q <= s3_carry_q;
       for (int u = 0; u < EXTENT_UNITS; u++) begin
         s4_q[u].used <= s3_q[u].used;
@@ -158,10 +175,15 @@ module jm_cmd_decode
       .out_cmd(decoded)
   );
 
+  // output queue of two entries
+  jm_cmd_dec_t queue_q[QUEUE_DEPTH];
+
   always_ff @(posedge clk) begin
-    if (move[3]) begin
-      out_cmd <= decoded;
+    if (push) begin
+      queue_q[write_q] <= decoded;
     end
   end
+
+  assign out_cmd = queue_q[read_q];
 
 endmodule
