@@ -181,10 +181,12 @@ Limits of what is built
        multiplier stages, meets 2.08 ns with 0.574 ns of slack, and a
        single CORDIC stage with 0.343 ns.
    * - A post-process with chan_scale or bias reads its vector lines again
-       for every row, one scale and one bias line per source line.
+       for every row.
      - The vectors of a post-process row can be far longer than the C
-       words the drain buffers hold. Such a command runs at one half or
-       one third of the beat rate.
+       words the drain buffers hold. With 16 rows of 16 beats, such a
+       command runs at 0.507 beats per cycle with chan_scale and
+       0.340 with both vectors on the large build, and at 0.680 with
+       both on the small build (``make test-vpu``).
    * - A post-process with normalize spends one extra beat per row.
      - The row value passes through the special-function unit as a
        reciprocal ahead of the row.
@@ -431,7 +433,9 @@ Verification
        block inside its parent. CI runs the top-level tests and the array
        test on the small build.
    * - Post-process command on the large build
-     - Covered only by ``make test-top-large`` outside CI, which passes
+     - ``make test-vpu`` runs 40 random post-process commands on the large
+       build against the model at the unit level. At the top level they
+       are covered only by ``make test-top-large`` outside CI, which passes
        the conversion, post-process and softmax tests of
        ``top_large.list``. CI runs them on the small build.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
