@@ -148,9 +148,11 @@ The state of every test is in ``dv/tests/README.rst``.
        200-cycle latency, both builds);
        ``make seq-rate`` estimates the schedule against timing
        stand-ins. C is stored in row groups behind the drain. Every
-       matmul halves the tiles of its last N tile down to T_MIN, and
-       ``make test-seq`` runs them on every placement of A and in every
-       input format.
+       matmul with more than 8 passes per tile halves the tiles of its
+       last N tile down to T_MIN, and ``make test-seq`` runs them on every
+       placement of A and in every input format. With 8 passes or fewer
+       only a matmul with a resident A runs its last N tile in shorter
+       tiles.
    * - DR-11
      - high
      - Neither build can be laid out, nor the large build synthesized flat,

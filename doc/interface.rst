@@ -513,7 +513,8 @@ with every candidate compared in parallel and no division:
    buffer of W bytes (rows of ceil(K e / L) L bytes) replaces the two A
    buffers, and A is read once per batch. The first N tile of each batch
    then runs in tiles of T_MIN rows, so that computing follows the
-   arriving rows.
+   arriving rows, and so does the last N tile of each batch when K is at
+   most 8 Kp and B is in the scratchpad or held in panels (step 4).
 3. G is the largest of 1, 2, 4 and 8 with Need(T, G) <= S, or with
    W + Need'(T, G) <= S when A is resident.
 4. B is held for a whole N tile when b_mem is set and two B panels fit
@@ -525,11 +526,11 @@ The buffers are placed from S0 upwards in the order A (two buffers or the
 resident A), B (two buffers or two panels), C0 and C1, each starting where
 the one before ends. With only C in memory a K group is the whole of K.
 
-In the last N tile of each batch of every matmul, staged or not, a tile
-has half the height h of the tile before it (of the N tile's first height
-for its first tile) when M - m0 < 2h and h is above T_MIN, or above
-2 T_MIN for a transposed E2M1 A. The last drain and store of a batch are
-then short.
+When K is above 8 Kp, in the last N tile of each batch of every matmul,
+staged or not, a tile has half the height h of the tile before it (of the
+N tile's first height for its first tile) when M - m0 < 2h and h is above
+T_MIN, or above 2 T_MIN for a transposed E2M1 A. The last drain and store
+of a batch are then short.
 These choices set only the order and size of the reads and writes in
 memory, never a result.
 

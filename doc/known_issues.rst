@@ -13,6 +13,12 @@ Features not built
 
    * - Feature
      - State
+   * - Shorter last tiles for tiles of 8 passes or fewer without a
+       resident A (DR-10)
+     - Not built. Halving needs more than 8 passes per tile to hide each
+       drain, and at 8 passes it lowered ``gemm_fp_rate`` below its 0.98
+       rows per cycle. In such a matmul without a resident A the last
+       drain and store follow the last pass.
    * - make coverage, formal, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
@@ -109,12 +115,12 @@ Limits of what is built
        waits for the credits of the buffers it needs, so on the large
        build four 256 x 256 x 256 INT8 matmuls from memory reach 63.0% in
        ``make seq-rate``.
-   * - The last N tile of each batch halves its tiles whenever fewer
-       than two tiles of M are left, for every matmul.
-     - With B streamed by K groups each added tile reads its groups of B
-       again. In ``make seq-rate`` the 512 cubed rows with a streamed A
-       moved by -0.4% to +0.6%. Halving hides each drain under the next
-       tile's passes only when a tile has 8 or more passes.
+   * - The last N tile of each batch halves its tiles only when a tile
+       has more than 8 passes (K > 8 Kp).
+     - The 512 cubed INT8 matmul on the large build has 8 passes per
+       tile and keeps the T_MIN tiles of a resident A in its last N tile.
+       With B streamed by K groups each added tile reads its groups of B
+       again.
    * - A transposed A in memory is never held resident.
      - A resident transposed A would need one request of up to 65,536
        stored rows. It is streamed by K groups instead, at the rate that
@@ -181,12 +187,10 @@ Limits of what is built
        multiplier stages, meets 2.08 ns with 0.574 ns of slack, and a
        single CORDIC stage with 0.343 ns.
    * - A post-process with chan_scale or bias reads its vector lines again
-       for every row.
+       for every row, one scale and one bias line per source line.
      - The vectors of a post-process row can be far longer than the C
-       words the drain buffers hold. With 16 rows of 16 beats, such a
-       command runs at 0.507 beats per cycle with chan_scale and
-       0.340 with both vectors on the large build, and at 0.680 with
-       both on the small build (``make test-vpu``).
+       words the drain buffers hold. Such a command runs at one half or
+       one third of the beat rate.
    * - A post-process with normalize spends one extra beat per row.
      - The row value passes through the special-function unit as a
        reciprocal ahead of the row.
@@ -433,9 +437,7 @@ Verification
        block inside its parent. CI runs the top-level tests and the array
        test on the small build.
    * - Post-process command on the large build
-     - ``make test-vpu`` runs 40 random post-process commands on the large
-       build against the model at the unit level. At the top level they
-       are covered only by ``make test-top-large`` outside CI, which passes
+     - Covered only by ``make test-top-large`` outside CI, which passes
        the conversion, post-process and softmax tests of
        ``top_large.list``. CI runs them on the small build.
    * - INT8 sums at K = 65,536 with operands in the scratchpad

@@ -47,9 +47,9 @@ Loop nest
 
 ``jm_seq_group`` keeps one position per operand and loop level and produces one group record per K group. A group that reads from memory first takes its buffer credits, then requests its A and B blocks, and is pushed into a two-entry group queue. ``jm_seq_walk`` pops the records in order.
 
-Each N tile starts with tiles of height h = T. With a resident A, the first N tile of each batch uses h = T_MIN (sub-tiles), so that computing follows the arriving rows. In the last N tile of each batch, of every matmul, h is halved before a tile whenever M - m0 < 2h and h is above the floor. The floor is T_MIN, or 2 T_MIN for a transposed E2M1 A, which is the height of one transpose block of the feeder. The 512 x 512 x 512 INT8 matmul at T = 512 thus ends with tiles of 256, 128, 64 and 64 rows on the large build.
+Each N tile starts with tiles of height h = T. With a resident A, the first N tile of each batch uses h = T_MIN (sub-tiles), so that computing follows the arriving rows. When a tile has more than 8 passes (K > 8 Kp), h is halved before a tile of the last N tile of each batch whenever M - m0 < 2h and h is above the floor. The floor is T_MIN, or 2 T_MIN for a transposed E2M1 A, which is the height of one transpose block of the feeder. The 512 x 512 x 512 INT8 matmul (32 passes per tile) on the small build at T = 512 thus ends with tiles of 256, 128, 64, 32 and 32 rows. With 8 passes or fewer, the last N tile of each batch runs in sub-tiles only with a resident A and B in the scratchpad or held in panels, and otherwise in tiles of T.
 
-A drain takes C / L cycles per row (4 on both builds, with L post-processor lanes) and a tile of h rows takes h ceil(K / Kp) cycles of passes. Because the accumulator has two halves, a tile must finish draining before the tile after next can be taken. Halving keeps each drain within the passes of the following tile when ceil(K / Kp) is 8 or more, so only the drain and store of the last short tile follow the last pass. With B streamed by K groups, each added tile reads its groups of B once more. Each tile spends one cycle in the group walk to set h, and each N tile one more to reload it.
+A drain takes C / L cycles per row (4 on both builds, with L post-processor lanes) and a tile of h rows takes h ceil(K / Kp) cycles of passes. Because the accumulator has two halves, a tile must finish draining before the tile after next can be taken. With more than 8 passes each drain of a halved tile ends within the passes of the following tile, together with the latency from the last row to the drain, so only the drain and store of the last short tile follow the last pass. At exactly 8 passes the drain takes as long as those passes and each halving stalls for that latency, which dropped the rate of ``gemm_fp_rate`` (512 x 16 x 256 E2M1, one N tile) to 0.958 rows per cycle on the small build. With B streamed by K groups, each added tile reads its groups of B once more. Each tile spends one cycle in the group walk to set h, and each N tile one more to reload it.
 
 .. list-table::
    :header-rows: 1
@@ -220,6 +220,8 @@ Rate
 ----
 
 ``make seq-rate`` runs the 512 x 512 x 512 INT8 matmul with A and B in memory on both builds against timing stand-ins: a drain of rows x C / L cycles whose rows are reported one by one as they finish, and a memory of 200 cycles latency whose reads and writes each move the bus width per cycle, or less for rows shorter than 1 KiB (64 bursts in flight), one request after another. It then runs four 256 x 256 x 256 INT8 matmuls with A, B and C in memory back to back, once in one staging region and once alternating between two regions of half the size. These are estimates of the sequencer's schedule, not measurements of the block. The small build's scratchpad cannot hold C in INT8 below a staging region, so those rows are not run.
+
+The table was measured at commit b79cc29, where tiles were halved from 8 passes per tile. The large build's 512 cubed matmul has exactly 8 passes per tile, so under the current rule its rows follow the schedule of commit 9e084a5, which gave 66,284, 36,205, 65,718, 36,663 and 36,663 cycles for the five large 512 cubed rows in table order. ``make seq-rate`` has not been run again since the rule changed.
 
 .. list-table::
    :header-rows: 1

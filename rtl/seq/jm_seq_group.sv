@@ -125,13 +125,16 @@ module jm_seq_group
 
   assign fp4 = (cmd.a_fmt == FMT_E2M1);
 
-  // With a resident A the first N tile runs in sub-tiles behind the arriving rows. In the last
-  // N tile a tile is half as high as the one before it while less than two tiles of M are left,
-  // so that each drain fits under the next tile's passes and the last drain is short.
+  // With a resident A the first N tile runs in sub-tiles behind the arriving rows. With more
+  // than 8 passes per tile, a tile of the last N tile is half as high as the one before it while
+  // less than two tiles of M are left, so that each drain ends under the next tile's passes and
+  // the last drain is short. With 8 passes or fewer a drain would outlast the next tile, so the
+  // last N tile runs in sub-tiles only with a resident A and B needing no new reads.
   assign first_n = (n_left_q == cmd.n);
   assign k_first = (k_left_q == cmd.k);
-  assign sub_base = plan.resident && first_n;
-  assign halve = n_last && (m_left_q < (dim_t'(2) << height_log2_q))
+  assign sub_base = plan.resident
+      && (first_n || (!plan.halving && n_last && (plan.b_panel || !cmd.b_mem)));
+  assign halve = plan.halving && n_last && (m_left_q < (dim_t'(2) << height_log2_q))
       && (height_log2_q > plan.floor_log2);
   assign tile_rows = dim_t'(1) << height_log2_q;
   assign n_tile = dim_t'(1) << plan.n_log2;

@@ -22,6 +22,7 @@ package jm_seq_pkg;
     log_t c_log2;
     log_t sub_log2;
     log_t floor_log2;
+    logic halving;
     logic resident;
     logic b_panel;
     logic [2:0] block_step;

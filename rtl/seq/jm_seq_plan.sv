@@ -303,6 +303,7 @@ module jm_seq_plan
     plan_next.tile_log2 = tile_sel_q;
     plan_next.sub_log2 = log_t'(TILE_MIN_LOG2);
     plan_next.floor_log2 = log_t'(TILE_MIN_LOG2) + log_t'(cmd.a_trans && fp4);
+    plan_next.halving = (cmd.k > (dim_t'(8) << k_log2_q));
     plan_next.group_log2 = group_q;
     plan_next.c_log2 = c_log2_q;
     plan_next.resident = resident_q;

@@ -390,9 +390,9 @@ module tb_feed
       int height = ACC_HALF_ROWS;
       for (int m0 = 0; m0 < m; m0 += height) begin
         exp_tile_t tile;
-        // the last N tile halves its tiles while less than two are left, down to T_MIN rows
-        // (2 T_MIN for a transposed E2M1 A)
-        if (n0 + n_tile(cmd) >= n && m - m0 < 2 * height
+        // with more than 8 passes the last N tile halves its tiles while less than two are
+        // left, down to T_MIN rows (2 T_MIN for a transposed E2M1 A)
+        if (k > 8 * k_pass(cmd) && n0 + n_tile(cmd) >= n && m - m0 < 2 * height
             && height > (BUILD == JM_BUILD_SMALL ? 32 : 64) * ((is_fp4(cmd) && cmd.a_trans) ? 2 : 1))
           height = height / 2;
         tile.cmd = cmds.size();

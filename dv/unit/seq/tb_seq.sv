@@ -207,6 +207,15 @@ module tb_seq
     return pick;
   endfunction
 
+  // B held for a whole N tile
+  function automatic bit b_panel(jm_mm_desc_t mm, int t);
+    longint whole = longint'(mm.m) * line_round(row_bytes(mm, int'(mm.k)));
+    longint panel = mm.b_trans ? longint'(n_tile(mm)) * line_round(row_bytes(mm, int'(mm.k)))
+                               : longint'(mm.k) * at_least_line(row_bytes(mm, n_tile(mm)));
+    longint c_bytes = mm.c_mem ? 2 * t * at_least_line(n_tile(mm) * out_bytes(mm.out.out_fmt)) : 0;
+    return mm.b_mem && whole + c_bytes + 2 * panel <= longint'(mm.staging_bytes);
+  endfunction
+
   function automatic int tile_rows(jm_mm_desc_t mm);
     int t = TILE_MIN;
     int m_pow = 1;
@@ -244,21 +253,24 @@ module tb_seq
     return 8'(index * 29 + batch * 71 + m * 13 + n * 5 + byte_index * 3 + 1);
   endfunction
 
-  // reference loop nest, the last N tile of a batch halving its tiles towards the floor
+  // reference loop nest, the last N tile of a batch halving its tiles towards the floor when
+  // a tile has more than 8 passes, or in sub-tiles with a resident A and B needing no reads
   function automatic void expect_command(jm_mm_desc_t mm, int index);
     int t_all = tile_rows(mm);
     bit hold = resident_rows(mm) != 0;
     int floor_rows = (fp4(mm) && mm.a_trans) ? 2 * TILE_MIN : TILE_MIN;
     int kp = k_pass(mm);
     int nt = n_tile(mm);
+    bit halving = int'(mm.k) > 8 * kp;
+    bit last_short = hold && !halving && (!mm.b_mem || b_panel(mm, t_all));
     if (hold) resident_commands++;
     for (int b = 0; b < int'(mm.batch); b++) begin
       for (int n0 = 0; n0 < int'(mm.n); n0 += nt) begin
         int t;
-        t = (hold && n0 == 0) ? TILE_MIN : t_all;
+        t = ((hold && n0 == 0) || (last_short && n0 + nt >= int'(mm.n))) ? TILE_MIN : t_all;
         for (int m0 = 0; m0 < int'(mm.m); m0 += t) begin
           tile_t tile;
-          if (n0 + nt >= int'(mm.n) && int'(mm.m) - m0 < 2 * t && t > floor_rows) begin
+          if (halving && n0 + nt >= int'(mm.n) && int'(mm.m) - m0 < 2 * t && t > floor_rows) begin
             t = t / 2;
             ramp_tiles++;
           end
@@ -640,6 +652,11 @@ module tb_seq
     return mm;
   endfunction
 
+  function automatic longint spad_bytes(jm_mm_desc_t mm);
+    return longint'(mm.batch) * ((mm.a_mem ? 0 : longint'(mm.a_batch_stride)) +
+        (mm.b_mem ? 0 : longint'(mm.b_batch_stride)) + (mm.c_mem ? 0 : longint'(mm.c_batch_stride)));
+  endfunction
+
   function automatic jm_mm_desc_t set_format(jm_mm_desc_t mm, int kind);
     mm.a_fmt = (kind == 0) ? FMT_E4M3 : (kind == 3) ? FMT_E2M1 : FMT_INT8;
     mm.b_fmt = (kind == 0) ? FMT_E5M2 : (kind == 3) ? FMT_E2M1 : FMT_UINT8;
@@ -663,8 +680,8 @@ module tb_seq
   endfunction
 
   // Shorter last tiles on every path of A: in the scratchpad, streamed, resident, transposed in
-  // the scratchpad and transposed streamed, in each input format. M spans several tiles, so the
-  // last N tile halves its tiles from T towards the floor.
+  // the scratchpad and transposed streamed, in each input format. M spans several tiles and a
+  // tile has 9 or 10 passes, so the last N tile halves its tiles from T towards the floor.
   function automatic jm_mm_desc_t ramp_command(int index, int path, int kind);
     jm_mm_desc_t mm = '0;
     mm.job.slot = 16'(index);
@@ -674,12 +691,19 @@ module tb_seq
     mm.b_mem = $urandom_range(0, 1);
     mm.c_mem = $urandom_range(0, 1);
     mm.b_trans = $urandom_range(0, 3) == 0;
-    mm.m = 17'(4 * TILE_MIN + $urandom_range(0, 4 * TILE_MIN));
+    if (path == 2) {mm.c_mem, mm.b_mem} = 2'b11;
+    mm.m = 17'(4 * TILE_MIN + $urandom_range(0, 2 * TILE_MIN));
     mm.n = 17'($urandom_range(C + 1, 2 * C + 3));
-    mm.k = 17'((path == 2) ? $urandom_range(1, 2 * R) : $urandom_range(1, 3 * R + 7));
+    mm.k = 17'(8 * k_pass(mm) + $urandom_range(1, k_pass(mm) + 7));
     mm.batch = 17'($urandom_range(1, 2));
     mm = place_command(mm);
-    mm.staging_bytes = (SPAD_ADDR_W + 1)'(SPAD / 8);
+    // one batch when the operands in the scratchpad would reach the staging region
+    if (spad_bytes(mm) > SPAD / 2) begin
+      mm.batch = 17'd1;
+      mm = place_command(mm);
+    end
+    mm.staging_bytes = (SPAD_ADDR_W + 1)'((path == 2) ? SPAD / 2 : SPAD / 8);
+    mm.staging_base = SPAD_ADDR_W'(SPAD - int'(mm.staging_bytes));
     while (path == 1 && resident_rows(mm) != 0) begin
       mm.k += 17'(R);
       mm = place_command(mm);
