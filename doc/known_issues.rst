@@ -257,150 +257,143 @@ Timing
 ------
 
 ``make synth`` (outside CI, see ``syn/README.rst``) times every block
-and both tops at the ASAP7 slow corner against the 2.08 ns clock. Every
-block and both tops meet setup at commit 36dce41, and the small top
-misses at commit 6c90cf9 (below). The figures below were measured on the
-RTL of commit 36dce41 with the synthesis scripts of commit 9356ea6,
-which add the special-function lane and the scoreboard as blocks. The
+and both tops at the ASAP7 slow corner against the 2.08 ns clock. The
 figures are pre-layout, with ideal clocks and no wire delay, so they do
 not show that timing closes after placement and routing. A block's
 slack includes the 0.52 ns input and output delays of the SDC on its
-ports.
+ports. Each row names the commit whose RTL was measured.
 
 .. list-table::
    :header-rows: 1
 
    * - Block or top
+     - Commit
      - Worst slack
      - Worst path
      - Cells
      - Area (um2)
    * - PE (``jm_pe``)
+     - ea85d45
      - 0.402 ns
      - ``left_pe_act`` to ``product_s1``
      - 2,350
      - 307
    * - FP32 adder (``jm_fp32_add``)
+     - 36dce41
      - 0.711 ns
      - ``in_a`` to ``swap_s1``
      - 2,696
      - 342
    * - Reduction column, large (``jm_colred_col``)
+     - 36dce41
      - 0.912 ns
      - ``array_colred_psum`` to ``exponent_s1``
      - 12,531
      - 1,706
    * - Reduction column, small
+     - ea85d45
      - 0.838 ns
      - ``array_colred_psum`` to ``wide_value_s1``
      - 7,697
      - 1,011
    * - Accumulator slice, large (``jm_acc_slice``)
+     - 36dce41
      - 0.821 ns
      - FP32 adder ``align_s2`` to ``add_s3``
      - 32,891
      - 6,834
    * - Accumulator slice, small
+     - ea85d45
      - 0.985 ns
      - FP32 adder ``align_s2`` to ``add_s3``
      - 8,745
      - 3,326
    * - Special-function lane (``jm_sfu_lane``)
+     - 36dce41
      - 0.574 ns
      - Argument reduction, ``prep`` to ``prep``
      - 228,656
      - 28,455
    * - CORDIC stage (``jm_sfu_stage``)
+     - 36dce41
      - 0.343 ns
      - ``in_vec`` to ``out_vec``
      - 2,898
      - 353
-   * - Scoreboard (``jm_sb``), 16 entries, 2 release ports
-     - 0.334 ns
+   * - Scoreboard (``jm_sb``), 26 entries, 3 release ports
+     - c78db7c
+     - 0.284 ns
      - ``unit_sb_release_id`` to ``sb_cmd_reg_ready``
-     - 7,603
-     - 1,070
+     - 13,172
+     - 1,886
    * - Small top, blocks as timing models
-     - 0.237 ns
-     - ``u_regs.sem_we_q`` to ``u_cmd.cmd_regs_status``
-     - 2,331,731
-     - 409,261
+     - 6c90cf9 with the walker of 2b6ed60
+     - -0.142 ns (missed)
+     - ``u_dma.u_rd.u_pack.u_out_fifo.rd_ptr_q`` to ``u_feed.u_act_walk.line_q``
+     - 903,352 outside the blocks
+     - not recorded
    * - Large top, blocks as timing models
+     - 36dce41
      - 0.212 ns
      - ``u_regs.sem_idx_q`` to ``u_cmd.cmd_regs_status``
      - 16,501,976
      - 2,583,108
 
-On commit c78db7c, where the command processor connects the scoreboard
-and the sequencer takes operands from memory, every block other than the
-scoreboard gives the same figures. The scoreboard, now at the top's 26
-entries and 3 release ports, meets with 0.284 ns on the same path
-(13,172 cells, 1,886 um2). The small top of that commit fails to
-elaborate in synthesis (unroll limit in ``jm_feed_tpose``), which commit
-5622caa fixes.
-
-The small top of commit 6c90cf9, whose block sources are those of
-c78db7c, misses setup by 0.179 ns (2,612,787 cells, 448,306 um2). The
-failing path starts at the read pointer of the DMA read packer's output
-FIFO (``u_dma.u_rd.u_pack.u_out_fifo.rd_ptr_q``), passes the scratchpad
-grant and ends at the scale walk's block offset in the feeder
-(``u_feed.u_scale_walk.block_ofs_q``), where the grant drives a ripple
-chain of 15 OR cells, about 1.06 ns. It is the only failing unit, and
-the command processor is next at 0.165 ns. The large top has not been
-timed on that commit.
-
-Commit 2b6ed60 replaces the scale walk's block offset register by the
-block count in lines, which removes that chain. The small top of commit
-6c90cf9 with the walker of 2b6ed60 still misses, by 0.142 ns (903,352
-cells outside the blocks), on the same start point through the
-scratchpad grant into the activation walk's line count
-(``u_feed.u_act_walk.line_q``). The cause is common to every walker:
-the grant, reached after about 1.16 ns through the DMA read FIFO and the
-scratchpad arbitration, enables the walkers' counters in the same
-cycle. A fix registers the walkers' request decision or shortens the
-arbitration path, and was not made. The commits after 2b6ed60 change
-the sequencer, post-processor, command processor and accumulator, and
-have not been synthesized.
-
 The cells and area of a top include every block instance and the SRAM
-macros. The lane is timed with all 73 of its CORDIC stages, so the GELU
-and k ln2 multipliers of the argument reduction and the rounding
-multiplier are covered. Run as extra units of the same flow, the
-argument reduction (``jm_sfu_reduce``) has the same worst path and the
-rounding (``jm_sfu_round``) meets with 0.195 ns on a path from its
-input port.
+macros. The blocks measured at ea85d45 give the same figures as at
+36dce41. The FP32 adder has changed since (commit bc6e742, shared
+leading-zero count and stage valids) and has not been synthesized
+again.
+
+The small top missed setup from commit 6c90cf9 on a path from the read
+pointer of the DMA read packer's output FIFO
+(``u_dma.u_rd.u_pack.u_out_fifo.rd_ptr_q``) through the scratchpad
+arbitration into the feeder's walkers. The grant arrives after about
+1.16 ns and enabled every walker's counters in the same cycle. The miss
+was 0.179 ns into the scale walk's block offset, and 0.142 ns into the
+activation walk's line count (``u_feed.u_act_walk.line_q``) once commit
+2b6ed60 had replaced the block offset by the block count. Commit
+dbb216e places a two-entry request queue behind each walker. The walker
+advances while its queue has room, and the reader's ready, which comes
+from the grant, only moves the queue pointers. An empty queue is
+bypassed, so ``make test-feed`` gives the same first-row latency
+(R + 8 cycles) and no bubble on either build. The small top has not yet been timed with the queue, so the row above still gives the best figure of the small top, which misses.
+
+The large top of commit 9e084a5 was not timed. Yosys stopped after 55
+minutes at the flow's memory guard, because the feeder's column buffer
+for transposed B (``jm_feed_wtcol``) is a single memory of 65,536 bits
+in the large build, above the ``SYNTH_MEMORY_MAX_BITS`` of 8,192 then
+set in ``syn/config.mk``. Commit dbb216e raises the guard to 65,536
+bits. The large top has not been synthesized with it, so its last
+figure is the one of commit 36dce41, before the sequencer, scoreboard,
+transposes and walker queue. At that commit the next tightest units of
+the large top were the post-processor (0.245 ns, from the control pipe
+into the output normalization of lane 15), the feeder (0.269 ns, from
+the DMA read FIFO pointer) and the PE array (0.306 ns, on the weight
+bank bits).
+
+The lane is timed with all 73 of its CORDIC stages, so the GELU and
+k ln2 multipliers of the argument reduction and the rounding multiplier
+are covered. Run as extra units of the same flow, the argument
+reduction (``jm_sfu_reduce``) has the same worst path and the rounding
+(``jm_sfu_round``) meets with 0.195 ns on a path from its input port.
 The scoreboard's worst path is combinational from a release port to the
 registration ready, through about 15 cells.
 
-In the large top the next tightest units are the post-processor
-(0.245 ns, from the control pipe into the output normalization of lane
-15), the feeder (0.269 ns, from the DMA read FIFO pointer) and the PE
-array (0.306 ns, on the weight bank bits). The large top missed setup
-by 0.038 ns at commit c5f42b2 on the bank bit of the B scale that the
-feeder broadcasts to the 64 reduction columns. One INVx1 drove its 66
-loads (260 fF, 3.7 ns slew), because synthesis does not buffer a net
-that leaves a kept module. ``jm_colred`` now registers a copy of the
-valid and bank bits for every group of eight columns, together with the
-scales, so that no copy drives more than nine loads, and a keep
-attribute on the copies stops Yosys from merging them. No path into
-``u_colred`` is now among the 20,000 worst endpoints of the large top.
-The pending scale register of a column is written one cycle after the
-port, while the commit into the active register stays R/2 + 1 + n cycles
-after the port. The new value is therefore in place R/2 - 1 cycles
-before the first commit reads it, and the next write to the bank lands
-one cycle later than before, so the spacing rule of ``jm_colred_chk``
-still suffices and the port timing seen by the feeder and the checkers
-is unchanged. The register adds 2,062 flops to the large build and 514
-to the small one. In the small build 384 of them hold scale bits that
-its columns do not read, and they remain in the top netlist because the
-columns are black boxes there.
-
-Stage 6 of the column reduction held the clamp of the subnormal shift, the
-70-bit right shift and the sticky OR. The shift amount is now computed in
-stage 5, beside the normalizing shift, and the latency is unchanged. On the
-70-bit rounding path alone (``jm_colred_round``), the worst path into
-stage 6 went from 0.83 ns to 0.67 ns. The exploratory estimate that put
-this stage over 2.08 ns is not reproduced by the mapped slow-corner netlist.
+Synthesis does not buffer a net that leaves a kept module. The B scale
+valid and bank bits that the feeder broadcasts to the 64 reduction
+columns of the large build therefore reach them through registered
+copies in ``jm_colred``, one for every group of eight columns, so that
+no copy drives more than nine loads. A keep attribute stops Yosys from
+merging the copies. The pending scale register of a column is written
+one cycle after the port, while the commit into the active register
+stays R/2 + 1 + n cycles after the port. The new value is therefore in
+place R/2 - 1 cycles before the first commit reads it, so the spacing
+rule of ``jm_colred_chk`` still suffices and the port timing seen by the
+feeder and the checkers is unchanged. The copies add 2,062 flops to the
+large build and 514 to the small one. In the small build 384 of them
+hold scale bits that its columns do not read, and they remain in the top
+netlist because the columns are black boxes there.
 
 Verification
 ------------

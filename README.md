@@ -148,8 +148,8 @@ packages.
 | exp, tanh, sigmoid in BF16 | 1 ULP | 0.500 ULP each | `make sfu-accuracy` |
 | DMA sustained rate, long load and store, 200-cycle latency, both builds | 1 beat per cycle | 1.000 beats per cycle | `make test-dma` |
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
-| Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | missed, -0.142 ns (commit 6c90cf9 with the feeder walker of 2b6ed60; 0.237 ns at 36dce41, before the sequencer, scoreboard and transposes) | `make synth` |
-| Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41, not timed since the sequencer, scoreboard and transposes | `make synth` |
+| Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | missed, -0.142 ns at commit 6c90cf9 with the feeder walker of 2b6ed60. The walker request queue of dbb216e, which takes the scratchpad grant off that path, has not been timed. | `make synth` |
+| Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. At 9e084a5 synthesis stopped at the flow's memory guard, which dbb216e raises. | `make synth` |
 | `.ci/run` on a fresh clone, 8 cores | 10 minutes | 584 s at commit 36dce41; at cb02211, on a machine also running synthesis and large-build tests, lint took 175 s, elab 1,418 s and test 2,190 s | `.ci/run` |
 
 The utilization figures are ACTIVE divided by CYCLES from the block's
