@@ -439,28 +439,44 @@ Verification
        ``cvt_dr7_u8_sum`` run the full K with operands in memory and pass
        on the small build.
    * - Surviving mutants
-     - Six of the 48 mutants in ``dv/mutants/table.csv`` survive their
-       targets in ``make mutants``. Four of them (17, 31, 37 and 40) are
-       proved equivalent to the design by ``make mutants-equiv``, which
-       runs inside ``make mutants``. Mutant 30 is waived without a proof:
-       it keeps the drop flag of a read only while abort is held, which
-       the abort handshake of the command processor guarantees, and a
-       module-level proof cannot see that protocol. Mutant 47 is waived
-       without a proof: it rounds the stored length of an E2M1 row down
-       instead of up. ``make test-seq`` now draws E2M1 commands with odd
-       lengths, and with this mutant applied by hand its small build
-       failed on seeds 1 and 2, but ``make mutants`` has not been run
-       since, so the waiver stands.
+     - Of the 81 rows in ``dv/mutants/table.csv``, 71 run in
+       ``make mutants`` and six of those survive their targets. Four of
+       them (17, 31, 37 and 40) are proved equivalent to the design by
+       ``make mutants-equiv``, which runs inside ``make mutants``. Mutant
+       30 is waived without a proof: it keeps the drop flag of a read only
+       while abort is held, which the abort handshake of the command
+       processor guarantees, and a module-level proof cannot see that
+       protocol. Mutant 47 is waived without a proof: it rounds the stored
+       length of an E2M1 row down instead of up. ``make test-seq`` now
+       draws E2M1 commands with odd lengths, and with this mutant applied
+       by hand its small build failed on seeds 1 and 2, but ``make
+       mutants`` has not been run since, so the waiver stands.
+   * - Mutant rows not yet run to a result
+     - Rows 53 to 78 were drawn from the PE array, the column reduction,
+       the feeder's weight and transpose buffers and the DMA intake, and
+       rows 79 to 86 from the split post-processor. Ten of them (55 to 58,
+       61 to 64, 69 and 70) are listed in ``dv/mutants/pending.txt`` and
+       are not run by ``make mutants``, which prints each as not run. The
+       runs of 55 to 58, 61 to 64 and 69 ran into the 1,800 s wall-clock
+       limit on a machine under heavy load, mostly while the testbench
+       compiled, so they have no result. Reading the lines of 61, 62 and
+       64 suggests equivalent mutants that need proofs. Mutant 70 was
+       proved equivalent once by the ``pdr`` method of ``equiv.py`` in
+       713 s, and a second run did not end within 1,800 s. Rows 53 and 59
+       survived their first runs, and stronger checks (``jm_pe_array_chk``
+       and ``tb_colred_round`` in ``make test-array``) kill them in a
+       mutated copy by hand. They run in ``make mutants`` and have not
+       yet been killed there.
    * - Mutant rows whose lines moved
      - Later changes moved the lines of rows 8, 13 to 16, 18, 21, 22 and
        27 to 30, and ``run.py`` finds each by its text. The text of rows
        8, 13, 14 and 15 now stands on two to seven lines of its file, and
        the line nearest the drawn line number is mutated, which may not
        be the line that was drawn. Mutant 15, a known survivor before,
-       is killed at the line chosen now. Rows 1, 8, 23 and 25 left the
-       table because their lines are gone (``dv/mutants/retired.csv``).
-       No new rows were drawn for the rebuilt post-processor, feeder
-       buffers or DMA intake.
+       is killed at the line chosen now. Rows 1, 8, 23, 25 and 29 left
+       the table because their lines are gone
+       (``dv/mutants/retired.csv``), and ``make lint`` fails on a row
+       whose line is gone.
    * - Round-robin order among the scratchpad's non-feeder ports
      - Only the wait bound is checked, not the order itself.
    * - Subnormal block sums

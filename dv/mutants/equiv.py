@@ -113,9 +113,18 @@ def main():
     parser.add_argument("--list", default="dv/mutants/equivalent.csv")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--pending", default="dv/mutants/pending.txt")
     args = parser.parse_args()
 
+    pending = set()
+    if Path(args.pending).exists():
+        pending = {line.split()[0] for line in Path(args.pending).read_text().splitlines()
+                   if line.strip() and not line.startswith("#")}
     rows = list(csv.DictReader(open(args.list)))
+    for row in rows:
+        if row["id"] in pending:
+            print(f"{row['id']:>3} {row['top']:18} not run (pending, see pending.txt)", flush=True)
+    rows = [row for row in rows if row["id"] not in pending]
     if not rows:
         print("no mutants to prove")
         return 1

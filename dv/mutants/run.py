@@ -90,6 +90,16 @@ def mutant(row, timeout):
     return row, run(tree, row["test"], timeout, tree / "mutant.log")
 
 
+def reasons(name):
+    listed = {}
+    if Path(name).exists():
+        for line in Path(name).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                number, reason = line.split(maxsplit=1)
+                listed[number] = reason
+    return listed
+
+
 def check(rows):
     missing = 0
     for row in rows:
@@ -110,6 +120,8 @@ def main():
     parser.add_argument("--units", default="", help="comma-separated units to run, empty for all")
     parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
+    parser.add_argument("--pending", default="dv/mutants/pending.txt",
+                        help="rows not yet run to a result, listed with a reason in the known issues")
     parser.add_argument("--check", action="store_true",
                         help="only check that every selected row still finds its line")
     args = parser.parse_args()
@@ -124,16 +136,19 @@ def main():
     if args.check:
         return check(rows)
 
-    known = {}
-    if Path(args.known).exists():
-        for line in Path(args.known).read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                number, reason = line.split(maxsplit=1)
-                known[number] = reason
+    known = reasons(args.known)
+    pending = reasons(args.pending)
+    print(f"{'id':>3} {'unit':8} {'test':18} result", flush=True)
+    skipped = 0
+    for row in rows:
+        if row["id"] in pending:
+            print(f"{row['id']:>3} {row['unit']:8} {row['test']:18} not run "
+                  f"(pending: {pending[row['id']]})", flush=True)
+            skipped += 1
+    rows = [row for row in rows if row["id"] not in pending]
 
     failures = 0
     killed = 0
-    print(f"{'id':>3} {'unit':8} {'test':18} result", flush=True)
     slots = JobSlots()
 
     def one(row):
@@ -154,7 +169,7 @@ def main():
             print(f"{row['id']:>3} {row['unit']:8} {row['test']:18} {result}", flush=True)
 
     print(f"{killed} of {len(rows)} killed, {len(rows) - killed - failures} known survivors, "
-          f"{failures} failing")
+          f"{failures} failing, {skipped} pending and not run")
     return 1 if failures else 0
 
 
