@@ -440,17 +440,14 @@ Verification
        on the small build.
    * - Surviving mutants
      - Of the 81 rows in ``dv/mutants/table.csv``, 71 run in
-       ``make mutants`` and six of those survive their targets. Four of
+       ``make mutants`` and five of those survive their targets. Four of
        them (17, 31, 37 and 40) are proved equivalent to the design by
        ``make mutants-equiv``, which runs inside ``make mutants``. Mutant
        30 is waived without a proof: it keeps the drop flag of a read only
        while abort is held, which the abort handshake of the command
        processor guarantees, and a module-level proof cannot see that
-       protocol. Mutant 47 is waived without a proof: it rounds the stored
-       length of an E2M1 row down instead of up. ``make test-seq`` now
-       draws E2M1 commands with odd lengths, and with this mutant applied
-       by hand its small build failed on seeds 1 and 2, but ``make
-       mutants`` has not been run since, so the waiver stands.
+       protocol. Mutant 47, waived before, is now killed by ``make
+       test-seq``, which draws E2M1 commands with odd lengths.
    * - Mutant rows not yet run to a result
      - Rows 53 to 78 were drawn from the PE array, the column reduction,
        the feeder's weight and transpose buffers and the DMA intake, and
@@ -463,10 +460,9 @@ Verification
        64 suggests equivalent mutants that need proofs. Mutant 70 was
        proved equivalent once by the ``pdr`` method of ``equiv.py`` in
        713 s, and a second run did not end within 1,800 s. Rows 53 and 59
-       survived their first runs, and stronger checks (``jm_pe_array_chk``
-       and ``tb_colred_round`` in ``make test-array``) kill them in a
-       mutated copy by hand. They run in ``make mutants`` and have not
-       yet been killed there.
+       survived their first runs and are killed since ``make test-array``
+       gained stronger checks (``jm_pe_array_chk`` and
+       ``tb_colred_round``).
    * - Mutant rows whose lines moved
      - Later changes moved the lines of rows 8, 13 to 16, 18, 21, 22 and
        27 to 30, and ``run.py`` finds each by its text. The text of rows
