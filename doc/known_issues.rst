@@ -565,18 +565,14 @@ Targets
    * - Target
      - State
    * - ``make ci`` within ten minutes on 8 cores
-     - Met once and missed under load. ``.ci/run`` passed in 584 s on
-       commit 36dce41. On commit cb02211, with the sequencer, scoreboard
-       and transposes and on a machine that also ran a synthesis and the
-       large-build tests, lint passed after 175 s, elab after 1,418 s and
-       test after 2,190 s. Before that, on a fresh clone with an empty
-       HOME, ``.ci/run`` passed in 946 s (about 16 minutes) on an 8-core machine that was also
-       building and running the large-build top-level tests and a
-       synthesis run. Counted from the start of make, lint passed after
-       178 s, elab after 245 s, mutants after 906 s and test after 946 s.
-       The longest parts are the small-build top level (build and 95
-       tests) and the mutant copies. An earlier run with less load took
-       14 minutes.
+     - Missed. ``.ci/run`` on a fresh clone with an empty HOME passed in
+       1,206 s on commit 1423c03, on a machine that also ran a synthesis
+       of the small top. Counted from the start of make, lint passed after
+       119 s, elab after 620 s, mutants after 1,108 s and test after
+       1,205 s. The longest parts are the small-build top level (build and
+       110 tests), the 71 mutant copies and the large-build elaboration.
+       It passed in 584 s on commit 36dce41, before the sequencer,
+       scoreboard, transposes and 33 more mutant rows.
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
