@@ -546,15 +546,13 @@ Verification
        one's rate is the test's own. ``dma_load_stream_64k`` on the small
        build compares only the last four of its eight loads with the
        model.
-   * - ``abort_every_engine`` on the large build
-     - The stimulus was changed so that the four kinds of burst overlap
-       on both builds (semaphore release of the test's own loads and
-       stores, tiles of T_MIN rows). On the small build, with the RTL of
-       commit 90a1c9f and the abort held off, they overlapped for 360 to
-       600 cycles per round, and the test passed 20 seeds on commit
-       073500d. The change has not been run on the large build (a build
-       of commit 345a48e stopped when a compiler process ran out of
-       memory), so the test stays in ``known_failures.txt`` there.
+   * - Large build at commit eedfea9
+     - Only seven runs of the large top were made on this commit:
+       ``abort_every_engine`` (seeds 1318 and 2318, which now reach the
+       abort with every kind of burst outstanding), ``dma_load_stream_64k``,
+       ``dma_store_stream_64k``, ``gemm_fp_rate``, ``random_ring_errors``
+       (seed 2323) and ``cmd_rate_waits``. All passed. The full
+       ``make test-top-large`` has not been run since commit c78db7c.
 
 Targets
 -------
