@@ -9,7 +9,7 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from run import apply
+from run import apply, reasons
 
 COPIED = ["rtl", "syn"]
 
@@ -116,10 +116,7 @@ def main():
     parser.add_argument("--pending", default="dv/mutants/pending.txt")
     args = parser.parse_args()
 
-    pending = set()
-    if Path(args.pending).exists():
-        pending = {line.split()[0] for line in Path(args.pending).read_text().splitlines()
-                   if line.strip() and not line.startswith("#")}
+    pending = reasons(args.pending)
     rows = list(csv.DictReader(open(args.list)))
     for row in rows:
         if row["id"] in pending:

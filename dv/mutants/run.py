@@ -15,13 +15,17 @@ from pathlib import Path
 COPIED = ["Makefile", "rtl", "dv", "syn", "sw"]
 
 
+def matching(lines, row):
+    return [number for number, line in enumerate(lines) if line.strip() == row["old"]]
+
+
 def apply(tree, row):
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         # the line may have moved since the draw, so take the nearest line with the same text
-        matches = [number for number, line in enumerate(lines) if line.strip() == row["old"]]
+        matches = matching(lines, row)
         if not matches:
             return False
         index = min(matches, key=lambda number: abs(number - index))
@@ -104,8 +108,7 @@ def check(rows):
     missing = 0
     for row in rows:
         path = Path(row["file"])
-        text = path.read_text().splitlines() if path.exists() else []
-        if not any(line.strip() == row["old"] for line in text):
+        if not path.exists() or not matching(path.read_text().splitlines(), row):
             missing += 1
             print(f"{row['id']:>3} {row['unit']:8} {row['file']}: line gone", flush=True)
     print(f"{len(rows) - missing} of {len(rows)} rows find their line")
