@@ -755,6 +755,46 @@ load that reads memory written by an earlier store or matmul must come
 after a fence to see that data. A store and a matmul retire only after
 their last write response, so the data of a retired command is in memory.
 
+A command holds each of its scratchpad ranges only until it has finished
+with it, and a younger command whose conflicts are all with released ranges
+enters its engine before the older command completes. The ranges are
+released at these points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Range
+     - Released
+   * - Load
+     - destination
+     - when its last scratchpad write has been accepted
+   * - Store
+     - source
+     - when the data of its last scratchpad read has returned, before its
+       memory writes end
+   * - Matmul
+     - A and A scales, in the scratchpad
+     - when the last array row that reads them has been launched
+   * - Matmul
+     - B and B scales, in the scratchpad
+     - when the last weight tile has been loaded into the array
+   * - Matmul
+     - C, channel scale and bias vectors, staging region
+     - when the matmul completes
+   * - Post-process
+     - every range
+     - when the post-process completes
+
+A matmul therefore computes with the A and B that were in the scratchpad
+when it was granted. A load into its A or B range that is queued right
+behind it starts its memory reads before the matmul's completion record,
+while the matmul drains and stores C. A load into B waits until the last
+pass of the matmul has loaded its weights, and a load into A until the last
+row has been launched. Channel vectors and C stay held through the drain,
+so a post-process or store that reads C, or a load into the vectors, waits
+for the whole matmul.
+
 A RING_TAIL write while commands run only adds commands. A software write
 to SEMi in the same cycle as a semaphore signal's add gives SEMi = written
 value + added value. A wait compares against the value after both. Two
@@ -763,6 +803,48 @@ commands never write the same semaphore in one cycle.
 Register reads and writes complete in the order the AXI4-Lite slave
 accepts them. An ABORT write is acted upon in the cycle after its write
 response.
+
+Rates
+-----
+
+The rates below hold while the named path is the only limit: the AXI slave
+takes every request at once, and no other command competes for the
+scratchpad port or the engine in question. A figure per cycle is a
+sustained figure over a long command or a long ring, after the first
+request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Large
+     - Small
+   * - Commands without a scratchpad range or memory access (fence with
+       nothing outstanding, satisfied semaphore wait), issued and retired
+       with their completion records
+     - 1 per cycle
+     - 1 per 4 cycles, because a 64-byte command takes four beats of the
+       128-bit port
+   * - Completion record writes
+     - 1 per cycle
+     - 1 per cycle
+   * - Matmul drain, every output format (raw INT32, FP32, BF16, E4M3,
+       E5M2, INT8), with or without channel scale, bias and a function
+     - 1 beat of L columns per cycle, so a tile row of n columns takes
+       ceil(n/L) cycles
+     - same
+   * - Post-process, with or without channel scale and bias
+     - 1 source beat per cycle
+     - same
+   * - Post-process with normalize
+     - 1 extra cycle per row
+     - same
+   * - Post-process with row_max or row_sum
+     - 1 idle cycle after every fourth beat of a row
+     - 1 source beat per cycle
+   * - DMA load or store at up to 200 cycles of memory latency
+     - 1 data beat per cycle
+     - 1 data beat per cycle
 
 Errors
 ------
