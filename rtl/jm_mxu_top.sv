@@ -157,6 +157,16 @@ module jm_mxu_top
   logic [jm_cmd_pkg::RETIRE_DEPTH-1:0] sb_cmd_granted;
   logic sb_cmd_idle;
 
+  // scoreboard releases, whole commands from the command processor and regions from the units
+  localparam int unsigned CMD_RELEASES = jm_cmd_pkg::SB_RELEASES;
+  localparam int unsigned SB_RELEASES = CMD_RELEASES + SEQ_RELEASES + DMA_RELEASES;
+  jm_release_t [SEQ_RELEASES-1:0] seq_sb_release;
+  jm_release_t [DMA_RELEASES-1:0] dma_sb_release;
+  logic [SB_RELEASES-1:0] unit_sb_release_valid;
+  logic [SB_RELEASES-1:0][CMD_ID_W-1:0] unit_sb_release_id;
+  logic [SB_RELEASES-1:0] unit_sb_release_all;
+  logic [SB_RELEASES-1:0][jm_cmd_pkg::REGION_W-1:0] unit_sb_release_region;
+
   // sequencer DMA queue
   logic seq_dma_desc_valid;
   logic seq_dma_desc_ready;
@@ -176,6 +186,7 @@ module jm_mxu_top
   logic seq_feed_pass_ready;
   jm_pass_t seq_feed_pass;
   logic feed_seq_idle;
+  logic feed_seq_wt_loaded;
   logic seq_acc_take_valid;
   logic seq_acc_take_half;
   logic [ACC_HALVES-1:0] acc_seq_owned;
@@ -303,14 +314,36 @@ module jm_mxu_top
       .sb_cmd_idle         (sb_cmd_idle)
   );
 
-  // releases and the flush come from flops inside jm_cmd
+  // every release and the flush come from flops in jm_cmd, jm_seq_release and jm_dma
+  always_comb begin
+    unit_sb_release_valid = '0;
+    unit_sb_release_id = '0;
+    unit_sb_release_all = '0;
+    unit_sb_release_region = '0;
+    for (int i = 0; i < CMD_RELEASES; i++) begin
+      unit_sb_release_valid[i] = cmd_sb_release_valid[i];
+      unit_sb_release_id[i] = cmd_sb_release_id[i];
+      unit_sb_release_all[i] = 1'b1;
+    end
+    for (int i = 0; i < SEQ_RELEASES; i++) begin
+      unit_sb_release_valid[CMD_RELEASES+i] = seq_sb_release[i].valid;
+      unit_sb_release_id[CMD_RELEASES+i] = seq_sb_release[i].id;
+      unit_sb_release_region[CMD_RELEASES+i] = seq_sb_release[i].region;
+    end
+    for (int i = 0; i < DMA_RELEASES; i++) begin
+      unit_sb_release_valid[CMD_RELEASES+SEQ_RELEASES+i] = dma_sb_release[i].valid;
+      unit_sb_release_id[CMD_RELEASES+SEQ_RELEASES+i] = dma_sb_release[i].id;
+      unit_sb_release_region[CMD_RELEASES+SEQ_RELEASES+i] = dma_sb_release[i].region;
+    end
+  end
+
   jm_sb #(
       .ENTRIES (jm_cmd_pkg::SB_ENTRIES),
       .RESERVED(jm_cmd_pkg::SB_RESERVED),
       .ID_W    (CMD_ID_W),
       .REGION_W(jm_cmd_pkg::REGION_W),
       .ADDR_W  (SPAD_ADDR_W),
-      .RELEASES(jm_cmd_pkg::SB_RELEASES)
+      .RELEASES(SB_RELEASES)
   ) u_sb (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -325,10 +358,10 @@ module jm_mxu_top
       .cmd_sb_reg_last       (cmd_sb_reg_last),
       .cmd_sb_oldest_valid   (cmd_sb_oldest_valid),
       .cmd_sb_oldest_id      (cmd_sb_oldest_id),
-      .unit_sb_release_valid (cmd_sb_release_valid),
-      .unit_sb_release_id    (cmd_sb_release_id),
-      .unit_sb_release_all   ('1),
-      .unit_sb_release_region('0),
+      .unit_sb_release_valid (unit_sb_release_valid),
+      .unit_sb_release_id    (unit_sb_release_id),
+      .unit_sb_release_all   (unit_sb_release_all),
+      .unit_sb_release_region(unit_sb_release_region),
       .cmd_sb_flush_valid    (cmd_sb_flush_valid),
       .cmd_sb_flush_ids      (cmd_sb_flush_ids),
       .sb_cmd_granted        (sb_cmd_granted),
@@ -422,6 +455,7 @@ module jm_mxu_top
       .dma_seq_done       (dma_seq_done),
       .cmd_eng_abort      (cmd_eng_abort),
       .dma_cmd_idle       (dma_cmd_idle),
+      .dma_sb_release     (dma_sb_release),
       .dma_axi_ar_valid   (dma_axi_ar_valid),
       .dma_axi_ar_ready   (dma_axi_ar_ready),
       .dma_axi_ar         (dma_axi_ar),
@@ -481,6 +515,8 @@ module jm_mxu_top
       .seq_feed_pass      (seq_feed_pass),
       .feed_seq_idle      (feed_seq_idle),
       .feed_seq_row_launch(feed_regs_row_launch),
+      .feed_seq_wt_loaded (feed_seq_wt_loaded),
+      .seq_sb_release     (seq_sb_release),
       .seq_acc_take_valid (seq_acc_take_valid),
       .seq_acc_take_half  (seq_acc_take_half),
       .acc_seq_owned      (acc_seq_owned),
@@ -506,6 +542,7 @@ module jm_mxu_top
       .seq_feed_pass_ready  (seq_feed_pass_ready),
       .seq_feed_pass        (seq_feed_pass),
       .feed_seq_idle        (feed_seq_idle),
+      .feed_seq_wt_loaded   (feed_seq_wt_loaded),
       .feed_spad_act_valid  (unit_spad_req_valid[SPAD_FEED_ACT]),
       .spad_feed_act_ready  (spad_unit_req_ready[SPAD_FEED_ACT]),
       .feed_spad_act        (unit_spad_req[SPAD_FEED_ACT]),

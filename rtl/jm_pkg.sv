@@ -362,6 +362,22 @@ package jm_pkg;
     logic [SLOT_W-1:0] slot;
   } jm_job_t;
 
+  // scoreboard regions that a unit releases before its command completes
+  localparam int unsigned SB_REGION_W = 3;
+  localparam int unsigned SEQ_RELEASES = 2;
+  localparam int unsigned DMA_RELEASES = 2;
+  localparam logic [SB_REGION_W-1:0] REGION_DMA_SPAD = 3'd1;
+  localparam logic [SB_REGION_W-1:0] REGION_MM_A = 3'd0;
+  localparam logic [SB_REGION_W-1:0] REGION_MM_B = 3'd1;
+  localparam logic [SB_REGION_W-1:0] REGION_MM_A_SCALE = 3'd3;
+  localparam logic [SB_REGION_W-1:0] REGION_MM_B_SCALE = 3'd4;
+
+  typedef struct packed {
+    logic valid;
+    logic [CMD_ID_W-1:0] id;
+    logic [SB_REGION_W-1:0] region;
+  } jm_release_t;
+
   // DMA descriptor, byte addressed
   typedef struct packed {
     jm_job_t job;

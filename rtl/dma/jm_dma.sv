@@ -24,6 +24,8 @@ module jm_dma
     input  logic cmd_eng_abort,
     output logic dma_cmd_idle,
 
+    output jm_release_t [DMA_RELEASES-1:0] dma_sb_release,
+
     output logic         dma_axi_ar_valid,
     input  logic         dma_axi_ar_ready,
     output jm_axi_addr_t dma_axi_ar,
@@ -62,6 +64,8 @@ module jm_dma
   localparam int unsigned ORDER_CNT_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned HELD_CNT_W = $clog2(HELD_DEPTH + 1);
   localparam int unsigned RUN_W = $clog2(DMA_SEQ_RUN + 1);
+  localparam int unsigned RELEASE_LOAD = 0;
+  localparam int unsigned RELEASE_STORE = 1;
 
   logic abort;
 
@@ -100,6 +104,8 @@ module jm_dma
 
   logic [DMA_QUEUES-1:0] queue_done_valid;
   jm_done_t [DMA_QUEUES-1:0] queue_done;
+  logic store_release_valid;
+  logic [CMD_ID_W-1:0] store_release_id;
 
   assign abort = cmd_eng_abort;
 
@@ -221,6 +227,8 @@ module jm_dma
       .done_ready         (engine_done_ready[ENGINE_WR]),
       .done               (engine_done[ENGINE_WR]),
       .idle               (engine_idle[ENGINE_WR]),
+      .release_valid      (store_release_valid),
+      .release_id         (store_release_id),
       .dma_axi_aw_valid   (dma_axi_aw_valid),
       .dma_axi_aw_ready   (dma_axi_aw_ready),
       .dma_axi_aw         (dma_axi_aw),
@@ -281,6 +289,41 @@ module jm_dma
 
     assign held_pop[engine] = held_valid[engine] &&
         order_pop[held_head[engine].source] && (order_head[held_head[engine].source] == engine[0]);
+  end
+
+  // A load's destination is released when the read engine completes it, which is when its last
+  // line write has been accepted. Its done may still wait behind an older store of its queue.
+  logic [DMA_RELEASES-1:0] release_valid_q;
+  logic [DMA_RELEASES-1:0][CMD_ID_W-1:0] release_id_q;
+  logic load_release;
+
+  assign load_release = engine_done_valid[ENGINE_RD] && engine_done_ready[ENGINE_RD]
+      && (engine_done[ENGINE_RD].source == DMA_QUEUE_CMD) && !abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= '0;
+      release_id_q <= '0;
+    end else begin
+      release_valid_q[RELEASE_LOAD]  <= load_release;
+      release_valid_q[RELEASE_STORE] <= store_release_valid;
+      if (load_release) begin
+        release_id_q[RELEASE_LOAD] <= engine_done[ENGINE_RD].done.job.id;
+      end
+      if (store_release_valid) begin
+        release_id_q[RELEASE_STORE] <= store_release_id;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < DMA_RELEASES; i++) begin
+      dma_sb_release[i] = '{
+          valid: release_valid_q[i],
+          id: release_id_q[i],
+          region: REGION_DMA_SPAD
+      };
+    end
   end
 
   assign dma_cmd_done_valid = queue_done_valid[DMA_QUEUE_CMD];

@@ -17,6 +17,9 @@ module jm_dma_wr
     output jm_dma_done_t done,
     output logic         idle,
 
+    output logic                release_valid,
+    output logic [CMD_ID_W-1:0] release_id,
+
     output logic         dma_axi_aw_valid,
     input  logic         dma_axi_aw_ready,
     output jm_axi_addr_t dma_axi_aw,
@@ -49,6 +52,10 @@ module jm_dma_wr
   localparam int unsigned CREDIT_W = $clog2(LINE_DEPTH + 1);
   // a burst waits in the plan for about eight cycles of line reads, so one-beat bursts need eight entries
   localparam int unsigned PLAN_DEPTH = 8;
+  // descriptors between intake and their last burst, and command stores with lines still to return
+  localparam int unsigned OWNER_DEPTH = 4;
+  localparam int unsigned MARK_DEPTH = 4;
+  localparam int unsigned LINE_COUNT_W = 16;
 
   logic desc_valid;
   logic desc_ready;
@@ -102,11 +109,19 @@ module jm_dma_wr
   logic buf_done_valid;
   jm_done_t buf_done;
 
+  logic intake_ready;
+  logic owner_room;
+  logic mark_room;
+  logic burst_end;
+  logic burst_take;
+
+  assign job_ready = intake_ready && owner_room;
+
   jm_dma_intake u_intake (
       .clk         (clk),
       .rst_n       (rst_n),
-      .job_valid   (job_valid),
-      .job_ready   (job_ready),
+      .job_valid   (job_valid && owner_room),
+      .job_ready   (intake_ready),
       .job         (job),
       .desc_valid  (desc_valid),
       .desc_ready  (desc_ready),
@@ -145,7 +160,7 @@ module jm_dma_wr
     plan_push = 1'b0;
     burst_ready = 1'b0;
     plan_in = burst;
-    if (burst_valid) begin
+    if (burst_valid && (mark_room || !burst_end)) begin
       if (burst.marker || discard) begin
         plan_in.marker = 1'b1;
         plan_push = burst.desc_end;
@@ -158,8 +173,10 @@ module jm_dma_wr
     end
   end
 
+  assign burst_take = burst_valid && burst_ready;
+
   assign span_in.first = burst.line_first;
-  assign span_in.last  = burst.line_last;
+  assign span_in.last = burst.line_last;
 
   jm_fifo #(
       .T(line_span_t),
@@ -252,6 +269,93 @@ module jm_dma_wr
       .count    (line_count)
   );
 
+  // The source of a command store is released once the data of its last line read has
+  // returned. Lines return in the order their spans were queued, so the release waits for
+  // the line count queued up to the store's last burst.
+  typedef logic [LINE_COUNT_W-1:0] line_count_t;
+
+  typedef struct packed {
+    jm_dma_queue_e source;
+    logic [CMD_ID_W-1:0] id;
+  } owner_t;
+
+  typedef struct packed {
+    logic [CMD_ID_W-1:0] id;
+    line_count_t mark;
+  } mark_t;
+
+  logic owner_valid;
+  owner_t owner_head;
+  logic [$clog2(OWNER_DEPTH+1)-1:0] owner_level;
+  logic mark_push;
+  logic mark_valid;
+  mark_t mark_head;
+  logic mark_pop;
+  logic [$clog2(MARK_DEPTH+1)-1:0] mark_level;
+  line_count_t span_lines;
+  line_count_t lines_queued_q;
+  line_count_t lines_returned_q;
+  line_count_t mark_distance;
+
+  jm_fifo #(
+      .T    (owner_t),
+      .DEPTH(OWNER_DEPTH)
+  ) u_owner_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (job_valid && intake_ready),
+      .in_ready (owner_room),
+      .in_data  ('{source: job.source, id: job.desc.job.id}),
+      .out_valid(owner_valid),
+      .out_ready(burst_take && burst.desc_end),
+      .out_data (owner_head),
+      .count    (owner_level)
+  );
+
+  logic [LINE_ADDR_W-1:0] span_width;
+
+  assign span_width = span_in.last - span_in.first;
+  assign span_lines = line_count_t'(span_width) + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lines_queued_q   <= '0;
+      lines_returned_q <= '0;
+    end else begin
+      if (span_push) begin
+        lines_queued_q <= lines_queued_q + span_lines;
+      end
+      if (spad_dma_data_valid) begin
+        lines_returned_q <= lines_returned_q + 1'b1;
+      end
+    end
+  end
+
+  assign burst_end = burst.desc_end && owner_valid && (owner_head.source == DMA_QUEUE_CMD);
+  assign mark_push = burst_take && burst_end && !abort;
+
+  jm_fifo #(
+      .T    (mark_t),
+      .DEPTH(MARK_DEPTH)
+  ) u_mark_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (mark_push),
+      .in_ready (mark_room),
+      .in_data  ('{id: owner_head.id, mark: lines_queued_q + (span_push ? span_lines : '0)}),
+      .out_valid(mark_valid),
+      .out_ready(mark_pop),
+      .out_data (mark_head),
+      .count    (mark_level)
+  );
+
+  assign mark_distance = lines_returned_q - mark_head.mark;
+  assign mark_pop = mark_valid && !mark_distance[LINE_COUNT_W-1] && !abort;
+  assign release_valid = mark_pop;
+  assign release_id = mark_head.id;
+
   jm_dma_wr_pack #(
       .BUILD(BUILD)
   ) u_pack (
@@ -306,7 +410,8 @@ module jm_dma_wr
   /* verilator lint_off UNUSED */
   // occupancy is checked by the bound fifo checkers
   logic unused_counts;
-  assign unused_counts = ^{span_count, plan_count, line_count, line_in_ready};
+  assign unused_counts = ^{span_count, plan_count, line_count, line_in_ready, owner_level,
+      mark_level};
   /* verilator lint_on UNUSED */
 
 endmodule

@@ -12,6 +12,7 @@ module jm_feed
     output logic     seq_feed_pass_ready,
     input  jm_pass_t seq_feed_pass,
     output logic     feed_seq_idle,
+    output logic     feed_seq_wt_loaded,
 
     output logic                      feed_spad_act_valid,
     input  logic                      spad_feed_act_ready,
@@ -602,6 +603,7 @@ module jm_feed
   );
 
   assign feed_regs_row_launch = launch_row.ctrl.valid;
+  assign feed_seq_wt_loaded = wt_wr_done;
 
   assign feed_seq_idle = (launch_ptr_q == wr_ptr_q) && wt_rd_idle && act_rd_idle && scale_rd_idle;
 

@@ -26,6 +26,9 @@ module jm_seq
     output jm_pass_t seq_feed_pass,
     input  logic     feed_seq_idle,
     input  logic     feed_seq_row_launch,
+    input  logic     feed_seq_wt_loaded,
+
+    output jm_release_t [SEQ_RELEASES-1:0] seq_sb_release,
 
     output logic                       seq_acc_take_valid,
     output logic                       seq_acc_take_half,
@@ -374,6 +377,24 @@ module jm_seq
     end
   end
 
+  // early release of the scratchpad operands
+  logic release_room;
+
+  jm_seq_release u_release (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort             (abort),
+      .stop              (stop),
+      .cmd_last_pass     (tile_push && tile_track.cmd_last),
+      .cmd_id            (cmd_q.job.id),
+      .pass_handed       (seq_feed_pass_valid && seq_feed_pass_ready),
+      .rows_mark         (mark),
+      .rows_launched     (rows_launched_q),
+      .feed_seq_wt_loaded(feed_seq_wt_loaded),
+      .room              (release_room),
+      .seq_sb_release    (seq_sb_release)
+  );
+
   // DMA queue, C stores ahead of prefetch
   logic store_valid;
   logic store_pop;
@@ -500,7 +521,8 @@ module jm_seq
   jm_seq_tile_t track_head;
   logic track_pop;
 
-  assign tile_room = drain_push_ready && track_push_ready && (store_room || !tile_track.c_mem);
+  assign tile_room = drain_push_ready && track_push_ready && (store_room || !tile_track.c_mem)
+      && (release_room || !tile_track.cmd_last);
 
   jm_fifo #(
       .T    (jm_drain_t),

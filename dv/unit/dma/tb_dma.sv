@@ -103,10 +103,12 @@ module tb_dma
   cfg::spad_req_t spad_wr;
   cfg::spad_req_t spad_rd;
   cfg::spad_rsp_t spad_rsp;
+  jm_release_t [DMA_RELEASES-1:0] dma_sb_release;
 
   always_comb begin
     cmd_desc = '0;
     cmd_desc.job.slot = cmd_slot;
+    cmd_desc.job.id = CMD_ID_W'(cmd_slot);
     cmd_desc.store = cmd_store;
     cmd_desc.mem_addr = cmd_mem_addr;
     cmd_desc.spad_addr = cmd_spad_addr;
@@ -178,6 +180,7 @@ module tb_dma
       .dma_seq_done       (seq_done),
       .cmd_eng_abort      (engine_abort),
       .dma_cmd_idle       (idle),
+      .dma_sb_release     (dma_sb_release),
       .dma_axi_ar_valid   (ar_valid),
       .dma_axi_ar_ready   (ar_ready),
       .dma_axi_ar         (ar),
@@ -202,5 +205,48 @@ module tb_dma
       .spad_dma_data_valid(spad_data_valid),
       .spad_dma_data      (spad_rsp)
   );
+
+  // Every load and store of the command queue releases its scratchpad range exactly once, no
+  // later than its done. Ids repeat every eight slots, so the counts are kept per id.
+  localparam int unsigned IDS = 1 << CMD_ID_W;
+  int accepted[DMA_RELEASES][IDS];
+  int released[DMA_RELEASES][IDS];
+  int completed[DMA_RELEASES][IDS];
+  int done_order[$];
+
+  always @(posedge clk) begin
+    if (!rst_n || engine_abort) begin
+      accepted = '{default: 0};
+      released = '{default: 0};
+      completed = '{default: 0};
+      done_order.delete();
+    end else begin
+      for (int i = 0; i < DMA_RELEASES; i++) begin
+        if (dma_sb_release[i].valid) begin
+          int id;
+          id = int'(dma_sb_release[i].id);
+          if (dma_sb_release[i].region != REGION_DMA_SPAD)
+            $error("DMA release of id %0d names region %0d", id, dma_sb_release[i].region);
+          if (released[i][id] >= accepted[i][id])
+            $error("%s release of id %0d with none outstanding", (i == 0) ? "load" : "store", id);
+          released[i][id]++;
+        end
+      end
+      if (cmd_done_valid && done_order.size() != 0) begin
+        int kind;
+        int id;
+        kind = done_order[0] / IDS;
+        id = done_order[0] % IDS;
+        void'(done_order.pop_front());
+        if (completed[kind][id] >= released[kind][id])
+          $error("done of slot %0d before the release of its range", cmd_done_slot);
+        completed[kind][id]++;
+      end
+      if (cmd_valid && cmd_ready) begin
+        accepted[int'(cmd_store)][int'(CMD_ID_W'(cmd_slot))]++;
+        done_order.push_back(int'(cmd_store) * IDS + int'(CMD_ID_W'(cmd_slot)));
+      end
+    end
+  end
 
 endmodule

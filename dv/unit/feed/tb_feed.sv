@@ -118,6 +118,8 @@ module tb_feed
   wt_row_t feed_array_wt;
   b_scale_t feed_colred_bscale;
   logic feed_regs_row_launch;
+  logic feed_seq_wt_loaded;
+  jm_release_t [SEQ_RELEASES-1:0] seq_sb_release;
 
   always #5 clk = !clk;
 
@@ -143,6 +145,8 @@ module tb_feed
       .seq_feed_pass      (seq_feed_pass),
       .feed_seq_idle      (feed_seq_idle),
       .feed_seq_row_launch(feed_regs_row_launch),
+      .feed_seq_wt_loaded (feed_seq_wt_loaded),
+      .seq_sb_release     (seq_sb_release),
       .seq_acc_take_valid (seq_acc_take_valid),
       .seq_acc_take_half  (seq_acc_take_half),
       .acc_seq_owned      (acc_seq_owned),
@@ -167,6 +171,7 @@ module tb_feed
       .seq_feed_pass_ready  (seq_feed_pass_ready),
       .seq_feed_pass        (seq_feed_pass),
       .feed_seq_idle        (feed_seq_idle),
+      .feed_seq_wt_loaded   (feed_seq_wt_loaded),
       .feed_spad_act_valid  (spad_req_valid[0]),
       .spad_feed_act_ready  (spad_req_ready[0]),
       .feed_spad_act        (spad_req[0]),

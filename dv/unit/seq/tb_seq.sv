@@ -35,6 +35,8 @@ module tb_seq
   jm_pass_t seq_feed_pass;
   logic feed_seq_idle;
   logic feed_seq_row_launch;
+  logic feed_seq_wt_loaded;
+  jm_release_t [SEQ_RELEASES-1:0] seq_sb_release;
   logic seq_acc_take_valid;
   logic seq_acc_take_half;
   logic [ACC_HALVES-1:0] acc_seq_owned;
@@ -71,6 +73,8 @@ module tb_seq
       .seq_feed_pass      (seq_feed_pass),
       .feed_seq_idle      (feed_seq_idle),
       .feed_seq_row_launch(feed_seq_row_launch),
+      .feed_seq_wt_loaded (feed_seq_wt_loaded),
+      .seq_sb_release     (seq_sb_release),
       .seq_acc_take_valid (seq_acc_take_valid),
       .seq_acc_take_half  (seq_acc_take_half),
       .acc_seq_owned      (acc_seq_owned),
@@ -123,6 +127,13 @@ module tb_seq
   pass_t exp_passes[$];
   tile_t exp_tiles[$];
   pass_t live_passes[$];
+  // rows and weight loads still due per command, and release beats seen
+  int rows_due[int];
+  int loads_due[int];
+  bit final_handed[int];
+  int release_owner[int];
+  int release_beats[int];
+  int released_commands = 0;
   jm_pass_t live_fields[$];
   int errors = 0;
   int cyc = 0;
@@ -316,6 +327,10 @@ module tb_seq
                          seq_feed_pass.k_valid, seq_feed_pass.n_valid));
         live_passes.push_back(want);
         live_fields.push_back(seq_feed_pass);
+        rows_due[want.cmd] += want.rows;
+        loads_due[want.cmd]++;
+        release_owner[int'(u_seq.cmd_q.job.id)] = want.cmd;
+        if (exp_passes.size() == 0 || exp_passes[0].cmd != want.cmd) final_handed[want.cmd] = 1'b1;
       end
     end
   end
@@ -359,24 +374,86 @@ module tb_seq
     end
   endtask
 
+  // weights load into two banks ahead of the launch, and a pass launches once loaded
+  int loaded_ahead = 0;
+
   always @(posedge clk) begin
     feed_seq_row_launch <= 1'b0;
+    feed_seq_wt_loaded <= 1'b0;
     if (cmd_eng_abort) begin
       live_passes.delete();
       live_fields.delete();
       launch_row = 0;
-    end else if (live_passes.size() != 0 && (perf || $urandom_range(0, 4) != 0)) begin
-      check_row(live_passes[0], live_fields[0], launch_row);
-      checked_rows++;
-      feed_seq_row_launch <= 1'b1;
-      launch_row++;
-      if (launch_row == live_passes[0].rows) begin
-        void'(live_passes.pop_front());
-        void'(live_fields.pop_front());
-        launch_row = 0;
+      loaded_ahead = 0;
+    end else begin
+      if (loaded_ahead != 0 && (perf || $urandom_range(0, 4) != 0)) begin
+        check_row(live_passes[0], live_fields[0], launch_row);
+        checked_rows++;
+        feed_seq_row_launch <= 1'b1;
+        rows_due[live_passes[0].cmd]--;
+        launch_row++;
+        if (launch_row == live_passes[0].rows) begin
+          void'(live_passes.pop_front());
+          void'(live_fields.pop_front());
+          launch_row = 0;
+          loaded_ahead--;
+        end
+      end
+      if (loaded_ahead < live_passes.size() && loaded_ahead < 2
+          && (perf || $urandom_range(0, 2) != 0)) begin
+        feed_seq_wt_loaded <= 1'b1;
+        loads_due[live_passes[loaded_ahead].cmd]--;
+        loaded_ahead++;
       end
     end
   end
+
+  // A with its scales is released once every row is launched, B with its scales once every
+  // weight tile is loaded, and only after the last pass of the command was handed over
+  logic [SEQ_RELEASES-1:0] release_second_q;
+
+  always @(posedge clk) begin
+    if (!rst_n || cmd_eng_abort) begin
+      release_second_q <= '0;
+    end else begin
+      for (int side = 0; side < SEQ_RELEASES; side++) begin
+        if (seq_sb_release[side].valid) begin
+          int id;
+          int index;
+          logic [SB_REGION_W-1:0] want;
+          id = int'(seq_sb_release[side].id);
+          index = release_owner.exists(id) ? release_owner[id] : -1;
+          want = (side == 0) ? (release_second_q[side] ? REGION_MM_A_SCALE : REGION_MM_A) :
+              (release_second_q[side] ? REGION_MM_B_SCALE : REGION_MM_B);
+          release_second_q[side] <= !release_second_q[side];
+          if (index < 0 || !final_handed.exists(index))
+            fail($sformatf("release of id %0d before the last pass of its command", id));
+          else if (side == 0 && rows_due[index] != 0)
+            fail($sformatf("A of command %0d released with %0d rows not launched", index,
+                           rows_due[index]));
+          else if (side == 1 && loads_due[index] != 0)
+            fail($sformatf("B of command %0d released with %0d passes not loaded", index,
+                           loads_due[index]));
+          if (seq_sb_release[side].region != want)
+            fail($sformatf("release of command %0d names region %0d, expected %0d", index,
+                           seq_sb_release[side].region, want));
+          if (index >= 0) release_beats[index] = release_beats.exists(index) ?
+              release_beats[index] + 1 : 1;
+        end else if (release_second_q[side]) begin
+          fail("release of an operand region without its scales");
+          release_second_q[side] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic check_releases(int index);
+    int beats = release_beats.exists(index) ? release_beats[index] : 0;
+    if (beats != 2 * SEQ_RELEASES)
+      fail($sformatf("command %0d gave %0d release beats, expected %0d", index, beats,
+                     2 * SEQ_RELEASES));
+    released_commands++;
+  endtask
 
   // timing stubs of the rate run: a drain takes rows x C / L cycles, a DMA request takes the
   // latency and then its bytes at the bus width, or less when its rows are short bursts
@@ -668,6 +745,7 @@ module tb_seq
   function automatic jm_mm_desc_t random_command(int index);
     jm_mm_desc_t mm = '0;
     mm.job.slot = 16'(index);
+    mm.job.id = CMD_ID_W'(index);
     mm = set_format(mm, $urandom_range(0, 3));
     {mm.c_mem, mm.b_mem, mm.a_mem} = 3'($urandom_range(0, 7));
     mm.a_trans = $urandom_range(0, 3) == 0;
@@ -685,6 +763,7 @@ module tb_seq
   function automatic jm_mm_desc_t ramp_command(int index, int path, int kind);
     jm_mm_desc_t mm = '0;
     mm.job.slot = 16'(index);
+    mm.job.id = CMD_ID_W'(index);
     mm = set_format(mm, kind);
     mm.a_mem = (path != 0 && path != 3);
     mm.a_trans = (path >= 3);
@@ -792,6 +871,8 @@ module tb_seq
     wait_cycles(3);
     if (done_count != start_done + 1) fail("more than one done");
     while (!seq_cmd_idle) @(posedge clk);
+    wait_cycles(6);
+    check_releases(index);
     if (exp_passes.size() != 0 || exp_tiles.size() != 0)
       fail($sformatf("command %0d left %0d passes and %0d tiles", index, exp_passes.size(),
                      exp_tiles.size()));
@@ -835,6 +916,7 @@ module tb_seq
       end
       mm = shape;
       mm.job.slot = 16'(index);
+    mm.job.id = CMD_ID_W'(index);
       mm.a_addr += 48'(i * 64'h40_0000);
       mm.b_addr += 48'(i * 64'h40_0000);
       mm.c_addr += 48'(i * 64'h40_0000);
@@ -861,6 +943,8 @@ module tb_seq
         overlapped++;
     end
     while (!seq_cmd_idle) @(posedge clk);
+    wait_cycles(6);
+    for (int i = 0; i < count; i++) check_releases(first_index + i);
     burst_kind = -1;
     if (exp_passes.size() != 0 || exp_tiles.size() != 0)
       fail($sformatf("burst at command %0d left %0d passes and %0d tiles", first_index,
@@ -878,6 +962,7 @@ module tb_seq
                                                int staging_kib, bit lower);
     jm_mm_desc_t mm = '0;
     mm.job.slot = 16'(index);
+    mm.job.id = CMD_ID_W'(index);
     mm.a_fmt = FMT_INT8;
     mm.b_fmt = FMT_INT8;
     mm.out.out_fmt = c_in_memory ? OUT_INT32 : OUT_INT8;
@@ -944,6 +1029,7 @@ module tb_seq
     cmd_seq_mm = '0;
     cmd_eng_abort = 1'b0;
     feed_seq_row_launch = 1'b0;
+    feed_seq_wt_loaded = 1'b0;
     vpu_seq_done_valid = 1'b0;
     vpu_seq_row_done = 1'b0;
     dma_seq_done_valid = 1'b0;
@@ -991,6 +1077,8 @@ module tb_seq
              stored_tiles, error_commands, abort_commands);
     $display("[tb_seq] %0d commands back to back, started with buffers held: %0d shared, %0d apart, %0d in overlapping regions, %0d reading before the one ahead was done",
              burst_commands, early_starts[0], early_starts[1], early_starts[2], overlapped);
+    $display("[tb_seq] %0d commands released A and B with their scales before they went idle",
+             released_commands);
     $display("[tb_seq] %0d planned with A resident, %0d shorter tiles, %0d rows read, %0d errors",
              resident_commands, ramp_tiles, checked_rows, errors);
     if (errors == 0) $display("PASS tb_seq");
