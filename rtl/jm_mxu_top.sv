@@ -159,7 +159,7 @@ module jm_mxu_top
 
   // scoreboard releases, whole commands from the command processor and regions from the units
   localparam int unsigned CMD_RELEASES = jm_cmd_pkg::SB_RELEASES;
-  localparam int unsigned SB_RELEASES = CMD_RELEASES + SEQ_RELEASES + DMA_RELEASES;
+  localparam int unsigned SB_RELEASES = jm_cmd_pkg::SB_RELEASE_PORTS;
   jm_release_t [SEQ_RELEASES-1:0] seq_sb_release;
   jm_release_t [DMA_RELEASES-1:0] dma_sb_release;
   logic [SB_RELEASES-1:0] unit_sb_release_valid;

@@ -46,7 +46,7 @@ ifneq ($(wildcard rtl/sb/sb.f),)
 SYN_UNITS += sb
 syn_design_sb := jm_sb
 syn_params_sb := ENTRIES jm_cmd_pkg::SB_ENTRIES RESERVED jm_cmd_pkg::SB_RESERVED \
-	REGION_W jm_cmd_pkg::REGION_W RELEASES jm_cmd_pkg::SB_RELEASES
+	REGION_W jm_cmd_pkg::REGION_W RELEASES jm_cmd_pkg::SB_RELEASE_PORTS
 endif
 
 # a lane holds 73 CORDIC stages, which ABC maps one at a time
