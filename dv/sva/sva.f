@@ -12,3 +12,4 @@ dv/sva/jm_seq_bind.sv
 dv/sva/jm_acc_abort_chk.sv
 dv/sva/jm_acc_abort_bind.sv
 -f dv/sva/sfu.f
+-f dv/sva/release.f

@@ -138,6 +138,35 @@ JM_TEST(dr9_trans_contention) {
   }
 }
 
+// A load into A, B or their scales, queued right behind the matmul that reads them, starts its
+// memory reads before the matmul's completion record. The matmul still computes with the bytes
+// it was granted, which the comparison with the model in ring order checks.
+JM_TEST(release_operand_reload) {
+  start_engine(tb);
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  const char* names[] = {"A", "B", "A scales", "B scales"};
+  for (int operand = 0; operand < 4; operand++) {
+    space.rewind();
+    MmPlan plan = space.plan(
+        mm_shape(kMmAScaled | kMmBScaled, kFmtE4m3, kFmtE4m3, 4 * r, 2 * c, 2 * r + 5));
+    mm_run(tb, plan.loads, plan.work);
+
+    for (auto& traffic : tb.axi.traffic) traffic = IdTraffic{};
+    for (auto& traffic : tb.axi.write_traffic) traffic = IdWriteTraffic{};
+    std::vector<Cmd> ring = {plan.matmul, reload(space, plan.loads[operand])};
+    mm_run(tb, ring + plan.stores, 2 * plan.work);
+
+    const IdTraffic& load = tb.axi.traffic[kIdDmaRead];
+    const IdWriteTraffic& records = tb.axi.write_traffic[kIdRecord];
+    tb.check(load.seen && records.seen && load.first_ar < records.first_aw,
+             std::string("load into ") + names[operand] + " read memory from cycle " +
+                 std::to_string(load.first_ar) + ", the matmul's record was written from cycle " +
+                 std::to_string(records.first_aw));
+  }
+}
+
 // review case DR-14: an error in a younger load must not stop an older matmul with A and C in
 // memory
 JM_TEST(dr14_mem_matmul_younger_error) {
