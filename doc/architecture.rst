@@ -30,7 +30,10 @@ the other opcodes are executed in the command processor. Every scratchpad
 range of a command is registered in the region scoreboard in ring order,
 and loads and stores, matmuls and post-processes each wait in a queue of
 their own until the scoreboard grants them, so independent commands run at
-the same time (``doc/units/cmd.rst``). Retirement is in ring order and
+the same time (``doc/units/cmd.rst``). The DMA and the sequencer give back
+the ranges of loads, stores and matmul operands as soon as they have
+finished with them, and every other range is held until its command
+completes (``doc/units/sb.rst``). Retirement is in ring order and
 writes one 8-byte record per command through the AXI master, several at a
 time.
 

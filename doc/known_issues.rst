@@ -62,12 +62,17 @@ Limits of what is built
        command that was already granted is not stopped, and more tile
        ranges than reserved entries can deadlock a full table.
    * - A strided scratchpad range is registered in the scoreboard as its
-       bounding range, and a command releases its ranges only when its
-       engine reports it complete.
+       bounding range.
      - Two commands whose strided ranges interleave without sharing a
-       byte run one after the other, and a load into a matmul's A operand
-       waits for the whole matmul, not for the last read of A. Region
-       releases of ``jm_sb`` are not used by any unit.
+       byte run one after the other.
+   * - The scoreboard gives each early release its own port, so
+       ``jm_mxu_top`` instantiates ``jm_sb`` with 7 release ports.
+     - The sequencer releases A and B on separate ports and the DMA
+       releases loads and stores on separate ports, because their events
+       can fall in the same cycle. Each port adds one id and region
+       comparison per entry on the path from a release port to
+       ``sb_cmd_reg_ready``. The block meets 2.08 ns with 7 ports (timing
+       table below), but the tops have not been synthesized with them.
    * - The cancel and abort sweeps write one record at a time.
      - They run once per error or abort, so one AXI round trip per swept
        command was kept for simplicity.
@@ -125,12 +130,18 @@ Limits of what is built
      - A resident transposed A would need one request of up to 65,536
        stored rows. It is streamed by K groups instead, at the rate that
        its bursts allow.
-   * - Staging buffers are released by counting launched rows
-       (``feed_regs_row_launch``).
+   * - Staging buffers and a matmul's A and A scales are released by
+       counting launched rows (``feed_regs_row_launch``), and B and the
+       B scales by counting weight loads (``feed_seq_wt_loaded``).
      - This relies on the feeder reading nothing of a pass after its last
-       row is launched. ``make test-seq`` checks every staged byte when
-       the feeder stand-in launches its row, but no assertion ties the
-       count to the feeder's reads.
+       row is launched, and nothing of its B after its weights are
+       written. ``jm_release_chk`` asserts both for every feeder request,
+       including those still in the walker queues, but it is bound only
+       in the top-level tests, so a change of the feeder's read order is
+       caught by ``make test-top`` and not by ``make test-feed``. Its
+       checks rest during an abort and from a failed completion until the
+       abort, because the engines of a failed command run on after its
+       ranges were released.
    * - The sequencer has been timed as a block, and the tops have not
        been synthesized with it.
      - ``make synth`` does not list it as a unit. Run as extra units of
@@ -320,12 +331,12 @@ ports. Each row names the commit whose RTL was measured.
      - ``in_vec`` to ``out_vec``
      - 2,898
      - 353
-   * - Scoreboard (``jm_sb``), 26 entries, 3 release ports
-     - c78db7c
-     - 0.284 ns
+   * - Scoreboard (``jm_sb``), 26 entries, 7 release ports
+     - e8da6be
+     - 0.396 ns
      - ``unit_sb_release_id`` to ``sb_cmd_reg_ready``
-     - 13,172
-     - 1,886
+     - 14,177
+     - 2,017
    * - Small top, blocks as timing models
      - 6c90cf9 with the walker of 2b6ed60
      - -0.142 ns (missed)

@@ -119,6 +119,8 @@ The DMA queue (DMA_QUEUE_DEPTH, 4) holds loads and stores, the matmul queue (2) 
 
 Every engine reports its completions with the id. The completion clears the pending flag of the retirement entry and, one cycle later from a register, releases every range of the command. The DMA and the sequencer report a command only after their last scratchpad access, so the release needs no retirement.
 
+Some ranges are released earlier by the engines themselves, on release ports of their own that name one region of the command. The DMA releases the range of a load once its last line write has been accepted and the range of a store once the data of its last line read has returned. The sequencer releases A and the A scales of a matmul once the feeder has launched its last row, and B and the B scales once the weights of its last pass are loaded. Every other range is held until the completion. The ports and their signals are listed in ``doc/units/sb.rst`` (Integration).
+
 Retirement and records
 ----------------------
 

@@ -83,6 +83,26 @@ Each queue returns exactly one done per accepted descriptor, in the order in whi
 
 An engine completes its descriptors in its own order, and each queue remembers which engine took each of its descriptors. A done waits in a holding FIFO of DMA_HELD_DEPTH (8) entries per engine until its queue reaches it. A full holding FIFO stalls the last scratchpad write of the next load or the last write response of the next store. This cannot deadlock, because every done that waits belongs to a descriptor dispatched after the one that its queue waits for.
 
+Scoreboard releases
+-------------------
+
+The DMA gives back the scratchpad range of a load or store of the command queue before its done, on two ports that are driven from flops (``dma_sb_release``). Descriptors of the sequencer queue release nothing, because the staging region stays held until the matmul completes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Range
+     - Released
+   * - ``dma_sb_release[0]``
+     - region 1 of a load (destination)
+     - in the cycle after the read engine completes the load, which is when its last line write has been accepted
+   * - ``dma_sb_release[1]``
+     - region 1 of a store (source)
+     - in the cycle after the data of its last line read has returned
+
+A load's done can still wait behind an older store of its queue, so its release can come well before its done. In the write engine each descriptor's owner waits in a four-entry FIFO until its last burst enters the span and plan FIFOs. The engine counts the lines queued in spans and the lines returned. The last burst of a command store records the queued count as its mark in a four-entry FIFO, and the store is released when the returned count reaches it. The burst waits while that FIFO is full, and a descriptor waits at the intake while the owner FIFO is full. Neither has been seen to limit a rate of ``make test-dma``. A failing store is released like any other, and nothing is released during an abort.
+
 Abort
 -----
 

@@ -46,7 +46,7 @@ Ports
      - oldest unretired command, allowed into the reserved entries
    * - ``unit_sb_release_valid`` and ``_id``, ``_all``, ``_region``
      - in
-     - RELEASES release ports
+     - RELEASES release ports, each of a whole command (``_all`` at 1) or of one region
    * - ``cmd_sb_flush_valid``, ``cmd_sb_flush_ids``
      - in
      - flush of the commands in the id mask
@@ -107,7 +107,37 @@ A waiting command must hold no engine. The queues dispatch in ring order and loo
 Integration
 -----------
 
-``jm_mxu_top`` instantiates the scoreboard with ENTRIES 26, RESERVED 2, ID_W 3 (the retirement queue index), REGION_W 3, ADDR_W 20 and RELEASES 3. The command processor drives every input from flops: one release port per engine (DMA, sequencer, post-processor) with ``unit_sb_release_all`` tied to 1, and the flush with every id while it holds ``cmd_eng_abort``. Region releases and tile ranges are not used, and the reserved entries only let the oldest command register while younger ones fill the table. The command processor waits for ``sb_cmd_idle`` before it leaves a drain. Its registration and dispatch are described in ``doc/units/cmd.rst``.
+``jm_mxu_top`` instantiates the scoreboard with ENTRIES 26, RESERVED 2, ID_W 3 (the retirement queue index), REGION_W 3, ADDR_W 20 and RELEASES 7. The command processor drives the registration, the flush (every id while it holds ``cmd_eng_abort``) and three release ports with ``unit_sb_release_all`` at 1, one per engine. The sequencer and the DMA drive four more ports with ``unit_sb_release_all`` at 0, so a command can release part of its ranges before it completes. Every release port is driven from a flop in the unit that owns it. Tile ranges are not used, and the reserved entries only let the oldest command register while younger ones fill the table. The command processor waits for ``sb_cmd_idle`` before it leaves a drain. Its registration and dispatch are described in ``doc/units/cmd.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Driven by
+     - Releases
+     - When
+   * - 0, 1, 2
+     - ``jm_cmd``, from ``dma_cmd_done``, ``seq_cmd_done`` and ``vpu_cmd_done``
+     - every range of the command
+     - one cycle after the engine reports the command complete
+   * - 3
+     - ``jm_seq_release`` (``seq_sb_release[0]``)
+     - region 0 (A), then region 3 (A scales) in the next cycle
+     - once ``feed_seq_row_launch`` has counted the last row of the matmul's last pass
+   * - 4
+     - ``jm_seq_release`` (``seq_sb_release[1]``)
+     - region 1 (B), then region 4 (B scales) in the next cycle
+     - once ``feed_seq_wt_loaded`` has counted the weight load of the matmul's last pass
+   * - 5
+     - ``jm_dma`` (``dma_sb_release[0]``)
+     - region 1 of a load (destination)
+     - one cycle after the read engine completes the load, which is when its last line write has been accepted
+   * - 6
+     - ``jm_dma`` (``dma_sb_release[1]``)
+     - region 1 of a store (source)
+     - one cycle after the data of its last line read has returned
+
+A region that a command did not register (A or B in memory, no scales) is still named by its release, which then frees nothing. The channel vectors, C and the staging region of a matmul and every range of a post-process are held until completion. A unit never names a command after its completion. The sequencer drops the releases it still owes once a prefetch or store of it has failed or an abort starts, and the DMA drops them during an abort, so a failed or aborted command keeps those ranges until its completion release or the flush.
 
 Verification
 ------------
@@ -155,5 +185,25 @@ Verification
      - reached (smtbmc yices)
 
 The ordering task is bounded because abc pdr did not finish on it within four minutes and k-induction of depth 16 fails its induction step, since the harness states no invariant that ties the watched ranges to the table. Depth 16 covers filling the table, releasing every entry and reusing both ids.
+
+In the top-level tests ``jm_release_chk`` is bound to ``jm_mxu_top``. It keeps the ranges of every command and region as the scoreboard's ports register and release them, and asserts that no unit touches a range that its command has released. Its checks rest while ``cmd_eng_abort`` is asserted and from a failed completion until the abort, because the engines of a failed command run on after its ranges are released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Asserted
+   * - feeder, activations, weights and A scales
+     - every request in a walker queue or in the reader's request register lies in a held range of the command of its pass (A or staging, B, B scales or staging, A scales)
+   * - feeder, staged A or B
+     - a request of a pass is made only while its staging buffer's credit is out
+   * - DMA line writes
+     - the line lies in the range of the oldest load of the read engine, or in the staging region of the matmul whose prefetch it is
+   * - DMA line reads
+     - the line lies in the range of the store whose span it belongs to, or in the staging region of the matmul whose C it stores
+   * - post-processor writes and reads
+     - the line lies in C, the staging region or the vectors of a matmul in the sequencer, or in a range of a post-process in the post-processor
+   * - region releases
+     - the release names a command whose ranges are registered
 
 Rows 41 to 46 of ``dv/mutants/table.csv`` are drawn from ``jm_sb``, and ``make mutants`` expects ``make test-sb`` to kill each of them.

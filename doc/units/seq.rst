@@ -16,6 +16,8 @@ The sequencer (``jm_seq``) expands one decoded matmul into accumulator tiles, K 
      - loop nest down to K groups, prefetch requests, group records
    * - ``jm_seq_walk``
      - takes, passes of each group, drains, staging buffer release marks
+   * - ``jm_seq_release``
+     - scoreboard releases of A, B and their scales before the matmul completes
    * - ``jm_seq_pkg``
      - plan, group, store and tracking records
 
@@ -189,6 +191,26 @@ A command that stages operands may start while buffers of earlier commands are s
 * its A, B and C slots have exactly the same addresses as those held.
 
 Otherwise it starts when every buffer is free. In the second case a buffer passes from one command to the next through its credit. The slot of each kind alternates across commands and is reset only by an abort, so the slot taken next is always the one released first. The check takes one cycle after the plan is valid.
+
+Operand release
+---------------
+
+A matmul gives back its scratchpad A and B ranges to the scoreboard before it completes, so that a load into them can run while the matmul drains. ``jm_seq_release`` keeps two queues of four marks, one for A and one for B, each written when the last pass of the command is handed to the feeder. The A mark is the count of rows handed up to and including that pass, and A is released when the count of ``feed_seq_row_launch`` pulses reaches it. The B mark is the count of passes handed, and B is released when the count of ``feed_seq_wt_loaded`` pulses (one per weight tile written into the array) reaches it. Passes are loaded and launched in the order they are handed, so every read of the operand by the feeder has returned by then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Regions, in consecutive cycles
+     - Released when
+   * - ``seq_sb_release[0]``
+     - 0 (A), 3 (A scales)
+     - the last row of the matmul has been launched
+   * - ``seq_sb_release[1]``
+     - 1 (B), 4 (B scales)
+     - the weights of the last pass have been loaded
+
+Both regions are named even when the operand is in memory or unscaled, which frees nothing. Channel vectors, C and the staging region stay held until ``seq_cmd_done``, because the drain reads the vectors and writes C after the last pass. The last pass of a command waits while either queue is full. The feeder holds at most four passes, so such a wait lasts only while a reached mark is being sent. A prefetch or store error and an abort empty both queues, and the command then keeps its ranges until the command processor releases them.
 
 Drains and completion
 ---------------------

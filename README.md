@@ -54,7 +54,7 @@ a completion record for each.
 | Output conversion to FP32, BF16, E4M3, E5M2, INT8 or raw INT32 with channel scale, bias and overflow mode | built, tested at the top level (small build) |
 | Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax | built, tested at the top level (small build) |
 | Special-function unit: exp, tanh, sigmoid, GELU, SiLU, reciprocal, reciprocal square root (CORDIC) | built, unit testbench on both lane counts, accuracy sweep |
-| Region scoreboard (`jm_sb`) | built with its unit testbench and proofs, in the command processor |
+| Region scoreboard (`jm_sb`), with early release of load, store and matmul operand ranges | built with its unit testbench and proofs, in the command processor; early release tested at the top level (small build) |
 | Concurrent engine commands, pipelined completion records | built, tested at the top level (small build) and in the control testbench (both builds) |
 | Matmul operands A, B and C in memory through a double-buffered staging region, batches, C stored in 64-row groups behind the drain | built, tested at the top level (small build; large build see below) and in the sequencer testbench (both builds) |
 | Transposed A (double-buffered transpose buffer) and transposed B (column-wise weight load) for every format | built, tested at the top level (small build) and in the feeder testbench (both builds) |
