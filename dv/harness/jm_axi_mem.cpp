@@ -1,5 +1,6 @@
 #include "jm_axi_mem.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -48,6 +49,11 @@ void AxiMem::reset() {
   prev_ar_pending_ = false;
   prev_aw_pending_ = false;
   prev_w_pending_ = false;
+}
+
+size_t AxiMem::watch(uint64_t low, uint64_t high) {
+  watches.push_back(AddrWatch{low, high});
+  return watches.size() - 1;
 }
 
 uint32_t AxiMem::reads_in(uint64_t low, uint64_t high) const {
@@ -244,9 +250,12 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     IdTraffic& traffic_of_id = traffic[out.arid & 15];
     if (!traffic_of_id.seen) traffic_of_id.first_ar = now_;
     traffic_of_id.seen = true;
-    if (++outstanding_reads > kMaxOutstandingReads)
-      violation("more than 64 reads outstanding");
-    if (outstanding_reads > peak_reads) peak_reads = outstanding_reads;
+    outstanding_reads++;
+    for (AddrWatch& watch : watches) {
+      if (out.araddr < watch.low || out.araddr >= watch.high || watch.read_seen) continue;
+      watch.read_seen = true;
+      watch.first_ar = now_;
+    }
   }
 
   if (in.rvalid && out.rready) {
@@ -256,6 +265,8 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     auto& queue = reads_[r_id_];
     if (!queue.empty()) {
       Burst& burst = queue.front();
+      for (AddrWatch& watch : watches)
+        if (burst.addr >= watch.low && burst.addr < watch.high) watch.last_r = now_;
       if (++burst.beat == burst.beats) {
         queue.pop_front();
         outstanding_reads--;
@@ -276,9 +287,12 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     IdWriteTraffic& writes_of_id = write_traffic[out.awid & 15];
     if (!writes_of_id.seen) writes_of_id.first_aw = now_;
     writes_of_id.seen = true;
-    if (++outstanding_writes > kMaxOutstandingWrites)
-      violation("more than 32 writes outstanding");
-    if (outstanding_writes > peak_writes) peak_writes = outstanding_writes;
+    outstanding_writes++;
+    for (AddrWatch& watch : watches) {
+      if (out.awaddr < watch.low || out.awaddr >= watch.high || watch.write_seen) continue;
+      watch.write_seen = true;
+      watch.first_aw = now_;
+    }
   }
 
   if (out.wvalid && in.wready) {
@@ -309,6 +323,15 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     last_b = now_;
     b_held_ = false;
   }
+
+  // A burst that ends on the edge on which another is issued has left by then, so the limits
+  // are checked on the counts after the edge.
+  if (outstanding_reads > kMaxOutstandingReads)
+    violation(std::to_string(outstanding_reads) + " reads outstanding, limit 64");
+  if (outstanding_writes > kMaxOutstandingWrites)
+    violation(std::to_string(outstanding_writes) + " writes outstanding, limit 32");
+  peak_reads = std::max(peak_reads, outstanding_reads);
+  peak_writes = std::max(peak_writes, outstanding_writes);
 
   prev_ = out;
   prev_ar_pending_ = out.arvalid && !in.arready;

@@ -94,6 +94,17 @@ struct IdWriteTraffic {
   uint64_t beats = 0;
 };
 
+// first and last AR, R and AW cycles of the bursts that start in [low, high)
+struct AddrWatch {
+  uint64_t low;
+  uint64_t high;
+  bool read_seen = false;
+  uint64_t first_ar = 0;
+  uint64_t last_r = 0;
+  bool write_seen = false;
+  uint64_t first_aw = 0;
+};
+
 struct WriteEvent {
   uint8_t id;
   uint64_t addr;
@@ -114,6 +125,9 @@ class AxiMem {
   // bursts issued and not yet answered whose start address lies in [low, high)
   uint32_t reads_in(uint64_t low, uint64_t high) const;
   uint32_t writes_in(uint64_t low, uint64_t high) const;
+  // index of a new watch on bursts that start in [low, high)
+  size_t watch(uint64_t low, uint64_t high);
+  void clear_peaks() { peak_reads = outstanding_reads; peak_writes = outstanding_writes; }
 
   SparseMem mem;
   AxiMemCfg cfg;
@@ -121,6 +135,7 @@ class AxiMem {
   std::vector<std::string> violations;
   std::vector<ErrorEvent> error_events;
   std::vector<WriteEvent> small_writes;
+  std::vector<AddrWatch> watches;
   uint64_t read_bursts = 0;
   uint64_t write_bursts = 0;
   uint32_t outstanding_reads = 0;

@@ -4,6 +4,7 @@
 #include "jm_model_cvt.h"
 #include "jm_model_fp.h"
 #include "jm_test_mm.h"
+#include "jm_test_pp.h"
 
 namespace jm {
 
@@ -291,6 +292,189 @@ JM_TEST(dma_load_beside_matmul) {
                  std::to_string(together) + " busy cycles, pass figure " +
                  std::to_string(uint64_t(double(longer) / 0.95)) + " (the longer one alone over 0.95)");
   }
+}
+
+namespace {
+
+constexpr uint32_t kRateRows = 128;
+
+// random FP32 values of magnitude 2^-7 to 2^8
+uint32_t moderate_fp32(Tb& tb) { return tb.random(0, 1) << 31 | (tb.random(120, 135) << 23) | tb.random(0, 0x7FFFFF); }
+
+// channel scales near 2^-16 and biases of 1/8 to 1/2, the bias at the next line after the scales
+uint32_t place_vectors(MmSpace& space, uint32_t count, std::vector<Cmd>* loads) {
+  Tb& tb = space.tb;
+  uint32_t vector_bytes = round_up(4 * count, tb.cfg.line_bytes);
+  uint32_t addr = space.spad_take(2 * vector_bytes);
+  std::vector<uint32_t> values(2 * vector_bytes / 4);
+  for (uint32_t i = 0; i < count; i++) {
+    values[i] = 0x37800000u + tb.random(0, 0x7FFFFF);
+    values[vector_bytes / 4 + i] = tb.random(0, 1) << 31 | (0x3E000000u + tb.random(0, 0xFFFFFF));
+  }
+  std::vector<uint8_t> data = words(values);
+  uint64_t source = space.mem_take(data.size());
+  tb.mem_write(source, data.data(), data.size());
+  loads->push_back(cmd_load_row(space.tag++, source, addr, uint32_t(data.size())));
+  return addr;
+}
+
+struct DrainCase {
+  uint8_t output;
+  uint8_t function;
+  const char* name;
+};
+
+}  // namespace
+
+// The drain of every output format. A matmul of one pass per tile and tiles of 128 rows is bound
+// by its drain, so the busy cycles of four N tiles less those of two are the drain of two tiles,
+// 2 x 128 x ceil(C/L) beats at one beat per cycle.
+JM_TEST(mm_drain_rate) {
+  start_engine(tb);
+  steady_memory(tb, 0);
+  MmSpace space(tb);
+  uint32_t r = tb.cfg.rows;
+  uint32_t c = tb.cfg.cols;
+  uint32_t lanes = tb.cfg.lanes;
+  MmPlan base = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, kRateRows, 4 * c, r));
+  std::vector<Cmd> setup = base.loads;
+  uint32_t vectors = place_vectors(space, 4 * c, &setup);
+  uint32_t c_bytes = uint32_t(base.c_bytes);
+  uint32_t c_regions[2] = {uint32_t(base.args.c_addr), space.spad_take(c_bytes)};
+  mm_run(tb, setup, base.work);
+
+  const uint8_t scale_bias = kOutputScale | kOutputBias;
+  const DrainCase cases[] = {
+      {kOutInt32, 0, "INT32"},
+      {kOutFp32, 0, "FP32"},
+      {kOutBf16, 0, "BF16"},
+      {kOutE4m3, 0, "E4M3"},
+      {kOutE5m2, 0, "E5M2"},
+      {kOutInt8, 0, "INT8"},
+      {uint8_t(kOutFp32 | scale_bias), 0, "FP32 scale bias"},
+      {uint8_t(kOutBf16 | scale_bias), 0, "BF16 scale bias"},
+      {uint8_t(kOutE4m3 | scale_bias), 0, "E4M3 scale bias"},
+      {uint8_t(kOutE5m2 | kOutputScale), 0, "E5M2 scale"},
+      {uint8_t(kOutInt8 | kOutputBias), 0, "INT8 bias"},
+      {uint8_t(kOutFp32 | scale_bias), 2, "FP32 scale bias tanh"},
+      {uint8_t(kOutBf16 | kOutputScale), 3, "BF16 scale sigmoid"},
+      {uint8_t(kOutE4m3 | scale_bias | kOutputOvfNan), 4, "E4M3 scale bias gelu"},
+      {uint8_t(kOutInt8 | scale_bias), 5, "INT8 scale bias silu"},
+  };
+  uint64_t tile_beats = uint64_t(kRateRows) * ((c + lanes - 1) / lanes);
+  for (const DrainCase& drain : cases) {
+    uint64_t cycles[2];
+    for (int wide = 0; wide < 2; wide++) {
+      MatmulArgs args = base.args;
+      args.output = drain.output;
+      args.function = drain.function;
+      // without chan_scale the bias sits at vec_addr itself
+      bool bias_only = (drain.output & scale_bias) == kOutputBias;
+      args.vec_addr = bias_only ? vectors + round_up(16 * c, tb.cfg.line_bytes) : vectors;
+      args.n = (2 + 2 * wide) * c;
+      args.c_addr = c_regions[wide];
+      cycles[wide] = busy_cycles(tb, {cmd_matmul(space.tag++, args)}, base.work);
+    }
+    mm_run(tb,
+           {cmd_store_row(space.tag++, space.dest_take(c_bytes), c_regions[0], c_bytes),
+            cmd_store_row(space.tag++, space.dest_take(c_bytes), c_regions[1], c_bytes)},
+           2 * c_bytes / tb.cfg.bus_bytes);
+
+    uint64_t beats = 2 * tile_beats;
+    double rate = cycles[1] > cycles[0] ? double(beats) / double(cycles[1] - cycles[0]) : 0.0;
+    tb.note(std::string("RATE drain ") + drain.name + ": " + std::to_string(cycles[0]) + " and " +
+            std::to_string(cycles[1]) + " busy cycles for two and four N tiles, " + ratio(rate) +
+            " beats and " + ratio(rate * lanes / c) + " C rows per cycle");
+    tb.check(rate >= 0.95, std::string("drain of ") + drain.name + " at " + ratio(rate) +
+                               " beats per cycle, pass figure 0.950");
+  }
+}
+
+// Source beats of L values per cycle of an FP32 post-process of eight beats per row, with and
+// without channel scale and bias. The busy cycles of 256 rows less those of 64 rows are 192 x 8
+// beats at one beat per cycle.
+JM_TEST(pp_rate_scale_bias) {
+  start_engine(tb);
+  steady_memory(tb, 0);
+  MmSpace space(tb);
+  uint32_t lanes = tb.cfg.lanes;
+  uint32_t cols = 8 * lanes;
+  uint32_t stride = 4 * cols;
+  const uint32_t row_counts[2] = {64, 256};
+
+  std::vector<Cmd> setup;
+  uint32_t vectors = place_vectors(space, cols, &setup);
+  std::vector<uint32_t> values(row_counts[1] * cols);
+  for (auto& value : values) value = moderate_fp32(tb);
+  std::vector<uint8_t> data = words(values);
+  uint64_t source = space.mem_take(data.size());
+  tb.mem_write(source, data.data(), data.size());
+  uint32_t src = space.spad_take(uint32_t(data.size()));
+  setup.push_back(cmd_load_row(space.tag++, source, src, uint32_t(data.size())));
+  uint32_t dst[2] = {space.spad_take(row_counts[0] * stride), space.spad_take(row_counts[1] * stride)};
+  mm_run(tb, setup, data.size() / tb.cfg.bus_bytes);
+
+  const std::pair<uint8_t, const char*> cases[] = {{0, "plain"},
+                                                    {kPostScale, "scale"},
+                                                    {kPostBias, "bias"},
+                                                    {uint8_t(kPostScale | kPostBias), "scale and bias"}};
+  for (const auto& [flags, name] : cases) {
+    uint64_t cycles[2];
+    for (int size = 0; size < 2; size++) {
+      PostArgs post;
+      post.flags = flags;
+      post.rows = row_counts[size];
+      post.cols = cols;
+      post.src = src;
+      post.dst = dst[size];
+      post.src_stride = stride;
+      post.dst_stride = stride;
+      post.vec = (flags & kPostScale) || !(flags & kPostBias) ? vectors : vectors + round_up(4 * cols, tb.cfg.line_bytes);
+      cycles[size] = busy_cycles(tb, {cmd_post_full(space.tag++, post)}, post.rows * 8);
+    }
+    mm_run(tb,
+           {cmd_store_row(space.tag++, space.dest_take(row_counts[0] * stride), dst[0], row_counts[0] * stride),
+            cmd_store_row(space.tag++, space.dest_take(row_counts[1] * stride), dst[1], row_counts[1] * stride)},
+           (row_counts[0] + row_counts[1]) * stride / tb.cfg.bus_bytes);
+
+    uint64_t beats = uint64_t(row_counts[1] - row_counts[0]) * (cols / lanes);
+    double rate = cycles[1] > cycles[0] ? double(beats) / double(cycles[1] - cycles[0]) : 0.0;
+    tb.note(std::string("RATE post-process ") + name + ": " + std::to_string(cycles[0]) + " and " +
+            std::to_string(cycles[1]) + " busy cycles for 64 and 256 rows, " + ratio(rate) +
+            " source beats per cycle");
+    tb.check(rate >= 0.95, std::string("post-process ") + name + " at " + ratio(rate) +
+                               " source beats per cycle, pass figure 0.950");
+  }
+}
+
+// A load and then a store of 1,024 rows of one scratchpad line each, at 400 cycles of latency
+// without backpressure. Every row is a burst of its own, so the master must reach its limits of
+// 64 reads and 32 writes outstanding and never pass them.
+JM_TEST(axi_outstanding_peak) {
+  start_engine(tb);
+  steady_memory(tb, 400);
+  MmSpace space(tb);
+  uint32_t line = tb.cfg.line_bytes;
+  uint32_t rows = 1024;
+  uint64_t work = uint64_t(rows) * line / tb.cfg.bus_bytes + rows;
+
+  DmaArgs load = dma_rows(space.mem_take(2ull * rows * line), space.spad_take(rows * line), line, rows, line);
+  load.mem_stride1 = 2 * line;
+  tb.mem_random(load.mem_addr, 2ull * rows * line);
+  tb.axi.clear_peaks();
+  mm_run(tb, {cmd_load(space.tag++, load)}, work);
+  uint32_t peak_reads = tb.axi.peak_reads;
+
+  DmaArgs store = load;
+  store.mem_addr = space.dest_take(2ull * rows * line);
+  tb.axi.clear_peaks();
+  mm_run(tb, {cmd_store(space.tag++, store)}, work);
+  uint32_t peak_writes = tb.axi.peak_writes;
+
+  tb.note("RATE outstanding peaks: " + std::to_string(peak_reads) + " reads during the load, " +
+          std::to_string(peak_writes) + " writes during the store");
+  tb.check(peak_reads == 64, "peak of " + std::to_string(peak_reads) + " reads outstanding, expected 64");
+  tb.check(peak_writes == 32, "peak of " + std::to_string(peak_writes) + " writes outstanding, expected 32");
 }
 
 }  // namespace jm
