@@ -214,6 +214,42 @@ Limits of what is built
        uniform datapath. The radix-4 redundant form would halve the
        stage count and is not built.
 
+Failing tests
+-------------
+
+The tests below fail on this tree and are listed in
+``dv/tests/known_failures.txt``, so they run in ``make test-top`` and are
+reported as known failures. The cycles are counted from the submission of
+the ring, on the small build with the seeds of ``top_small.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Expected and actual
+   * - ``order_release_a``
+     - Slot 0 an INT8 matmul in the scratchpad (M = 768, N = C, K = 4R,
+       A at 0, B and C after it, INT32 C), slot 1 a load of fresh data
+       into all of A, slot 2 a store of C, with read data after 150 to
+       200 cycles and R valid in three cycles of ten.
+     - The load's first AR must come before the AW of the matmul's
+       completion record. It came at cycle 5,527, after that AW at cycle
+       5,520 (M = 600: 4,872 after 4,865). The load waits for the whole
+       matmul, because ranges are released only when the engine reports a
+       command complete.
+   * - ``order_release_b``
+     - The same ring with the load into all of B.
+     - The same. The first AR came 7 cycles after the record's AW on both
+       shapes (M = 600: 4,844 after 4,837).
+   * - ``pp_rate_scale_bias``
+     - An FP32 to FP32 post-process of 256 and of 64 rows of 8L values
+       with channel scale and bias, alone in the ring.
+     - One source beat per cycle is specified. The difference of the busy
+       cycles gives 0.647 beats per cycle, which the limit above on vector
+       lines read again for every source line explains. Scale alone and
+       bias alone give 0.967, which passes the test's figure of 0.95.
+
 Specification points decided by the model
 -----------------------------------------
 
@@ -252,6 +288,22 @@ the cases where that choice would decide a result.
      - The read. The sequencer reports the first failing request in the
        order of its own DMA queue, which depends on timing, so the tests
        fail at most one of the two.
+   * - Bursts outstanding on a clock edge on which one burst ends (last R
+       beat or B response taken) and another starts (AR or AW taken)
+     - The burst that ends has left, so the limits of 64 reads and 32
+       writes apply to the count after the edge.
+   * - What a source beat of a post-process is
+     - L source values, as for the drain, so an FP32 row of n values is
+       ceil(n/L) beats.
+   * - When the last weight tile of a matmul can have been loaded, as seen
+       at the ports
+     - Not before the last row of the third pass from the end of the last
+       tile has been launched, because the last pass loads its weights
+       into the weight register that pass used. The tests take ACTIVE at
+       that point as the earliest release of B.
+   * - A load that "starts its memory reads before the matmul's completion
+       record"
+     - Its first AR comes before the AW of the matmul's record.
 
 Timing
 ------
@@ -534,6 +586,23 @@ Verification
        interrupts keep their places. The memory-order check takes matmul
        operands in memory, and loads and stores of more than 4,096 rows,
        by their bounding range.
+   * - Release points at the top level
+     - ``order_release_a``, ``order_release_b`` and ``order_release_held``
+       see a release only through the first AR of a load behind the
+       matmul and ACTIVE read back to back, so a load that starts within
+       one counter read (about ten cycles) of its release point is not
+       caught. Completion is not visible at the ports, so C and the
+       channel vectors, held through the drain, are checked by results
+       only.
+   * - Post-process with channel scale or bias alone
+     - ``pp_rate_scale_bias`` measured 0.967 source beats per cycle for
+       either on the small build, against one beat per cycle in the
+       specification. The test passes it at its figure of 0.95, and the
+       shortfall of 3.3% is not explained at the ports.
+   * - New release and rate tests on the large build
+     - ``order_release_a``, ``order_release_b``, ``order_release_held``,
+       ``mm_drain_rate``, ``pp_rate_scale_bias`` and
+       ``axi_outstanding_peak`` were run on the small build only.
    * - ``dma_load_stream_rate`` at latency 0
      - One load at a time gave 0.937 to 0.940 beats per cycle there,
        close to the bound of 0.95, so the run at latency 200 (0.541 with
