@@ -299,7 +299,9 @@ namespace {
 constexpr uint32_t kRateRows = 128;
 
 // random FP32 values of magnitude 2^-7 to 2^8
-uint32_t moderate_fp32(Tb& tb) { return tb.random(0, 1) << 31 | (tb.random(120, 135) << 23) | tb.random(0, 0x7FFFFF); }
+uint32_t moderate_fp32(Tb& tb) {
+  return tb.random(0, 1) << 31 | tb.random(120, 135) << 23 | tb.random(0, 0x7FFFFF);
+}
 
 // channel scales near 2^-16 and biases of 1/8 to 1/2, the bias at the next line after the scales
 uint32_t place_vectors(MmSpace& space, uint32_t count, std::vector<Cmd>* loads) {
@@ -411,13 +413,12 @@ JM_TEST(pp_rate_scale_bias) {
   tb.mem_write(source, data.data(), data.size());
   uint32_t src = space.spad_take(uint32_t(data.size()));
   setup.push_back(cmd_load_row(space.tag++, source, src, uint32_t(data.size())));
-  uint32_t dst[2] = {space.spad_take(row_counts[0] * stride), space.spad_take(row_counts[1] * stride)};
+  uint32_t dst_bytes[2] = {row_counts[0] * stride, row_counts[1] * stride};
+  uint32_t dst[2] = {space.spad_take(dst_bytes[0]), space.spad_take(dst_bytes[1])};
   mm_run(tb, setup, data.size() / tb.cfg.bus_bytes);
 
-  const std::pair<uint8_t, const char*> cases[] = {{0, "plain"},
-                                                    {kPostScale, "scale"},
-                                                    {kPostBias, "bias"},
-                                                    {uint8_t(kPostScale | kPostBias), "scale and bias"}};
+  const std::pair<uint8_t, const char*> cases[] = {
+      {0, "plain"}, {kPostScale, "scale"}, {kPostBias, "bias"}, {kPostScale | kPostBias, "scale and bias"}};
   for (const auto& [flags, name] : cases) {
     uint64_t cycles[2];
     for (int size = 0; size < 2; size++) {
@@ -429,13 +430,14 @@ JM_TEST(pp_rate_scale_bias) {
       post.dst = dst[size];
       post.src_stride = stride;
       post.dst_stride = stride;
-      post.vec = (flags & kPostScale) || !(flags & kPostBias) ? vectors : vectors + round_up(4 * cols, tb.cfg.line_bytes);
+      bool bias_only = flags == kPostBias;
+      post.vec = bias_only ? vectors + round_up(4 * cols, tb.cfg.line_bytes) : vectors;
       cycles[size] = busy_cycles(tb, {cmd_post_full(space.tag++, post)}, post.rows * 8);
     }
     mm_run(tb,
-           {cmd_store_row(space.tag++, space.dest_take(row_counts[0] * stride), dst[0], row_counts[0] * stride),
-            cmd_store_row(space.tag++, space.dest_take(row_counts[1] * stride), dst[1], row_counts[1] * stride)},
-           (row_counts[0] + row_counts[1]) * stride / tb.cfg.bus_bytes);
+           {cmd_store_row(space.tag++, space.dest_take(dst_bytes[0]), dst[0], dst_bytes[0]),
+            cmd_store_row(space.tag++, space.dest_take(dst_bytes[1]), dst[1], dst_bytes[1])},
+           (dst_bytes[0] + dst_bytes[1]) / tb.cfg.bus_bytes);
 
     uint64_t beats = uint64_t(row_counts[1] - row_counts[0]) * (cols / lanes);
     double rate = cycles[1] > cycles[0] ? double(beats) / double(cycles[1] - cycles[0]) : 0.0;
@@ -458,7 +460,8 @@ JM_TEST(axi_outstanding_peak) {
   uint32_t rows = 1024;
   uint64_t work = uint64_t(rows) * line / tb.cfg.bus_bytes + rows;
 
-  DmaArgs load = dma_rows(space.mem_take(2ull * rows * line), space.spad_take(rows * line), line, rows, line);
+  uint64_t source = space.mem_take(2ull * rows * line);
+  DmaArgs load = dma_rows(source, space.spad_take(rows * line), line, rows, line);
   load.mem_stride1 = 2 * line;
   tb.mem_random(load.mem_addr, 2ull * rows * line);
   tb.axi.clear_peaks();
@@ -473,8 +476,10 @@ JM_TEST(axi_outstanding_peak) {
 
   tb.note("RATE outstanding peaks: " + std::to_string(peak_reads) + " reads during the load, " +
           std::to_string(peak_writes) + " writes during the store");
-  tb.check(peak_reads == 64, "peak of " + std::to_string(peak_reads) + " reads outstanding, expected 64");
-  tb.check(peak_writes == 32, "peak of " + std::to_string(peak_writes) + " writes outstanding, expected 32");
+  tb.check(peak_reads == 64,
+           "peak of " + std::to_string(peak_reads) + " reads outstanding, expected 64");
+  tb.check(peak_writes == 32,
+           "peak of " + std::to_string(peak_writes) + " writes outstanding, expected 32");
 }
 
 }  // namespace jm

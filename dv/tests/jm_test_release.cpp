@@ -60,9 +60,6 @@ struct ActiveSample {
   uint64_t rows;
 };
 
-// The matmul at ring[0] and a load behind it whose reads are watched. ACTIVE is read back to
-// back until the load's first AR, and once more after it, so the count at the AR lies between
-// the last sample that ended before it and the first that started after it.
 struct ReleaseRun {
   uint64_t first_ar = 0;
   uint64_t last_r = 0;
@@ -71,6 +68,9 @@ struct ReleaseRun {
   uint64_t active_after = 0;
 };
 
+// The matmul at ring[0] and a load behind it whose reads are watched. ACTIVE is read back to
+// back until the load's first AR, and once more after it, so the count at the AR lies between
+// the last sample that ended before it and the first that started after it.
 ReleaseRun run_release(Tb& tb, const std::vector<Cmd>& ring, const Cmd& load, uint64_t work) {
   uint64_t source = cmd_field(load, 8, 8);
   uint64_t bytes = cmd_field(load, 4, 4);
@@ -103,7 +103,7 @@ ReleaseRun run_release(Tb& tb, const std::vector<Cmd>& ring, const Cmd& load, ui
   run.first_ar = load_watch.first_ar - start;
   run.last_r = load_watch.last_r - start;
   run.record_aw = record_watch.write_seen ? record_watch.first_aw - start : 0;
-  if (!record_watch.write_seen) tb.check(false, "no completion record write of the matmul was seen");
+  tb.check(record_watch.write_seen, "no completion record write of the matmul was seen");
   for (const ActiveSample& sample : samples) {
     if (sample.end < load_watch.first_ar) run.active_before = sample.rows;
   }
@@ -161,8 +161,9 @@ JM_TEST(order_release_a) { release_behind(tb, 0); }
 JM_TEST(order_release_b) { release_behind(tb, 1); }
 
 // Ranges held through the drain. Behind a matmul with channel scale and bias come a load into B
-// while passes remain, a post-process and a store of C and a load into the vectors, all on fast
-// memory, so that an early start would change a result. C is filled with other data first.
+// while passes remain, a load into the vectors, a post-process and a store of C, all on fast
+// memory, so that an early start would change a result. C is filled with other data first. The
+// vector load goes ahead of the store because loads and stores share one queue.
 JM_TEST(order_release_held) {
   start_engine(tb);
   fast_memory(tb);
@@ -188,7 +189,8 @@ JM_TEST(order_release_held) {
     std::vector<uint8_t> vector_data = words(values);
     uint64_t vector_source = space.mem_take(vector_data.size());
     tb.mem_write(vector_source, vector_data.data(), vector_data.size());
-    Cmd vector_load = cmd_load_row(space.tag++, vector_source, args.vec_addr, uint32_t(vector_data.size()));
+    Cmd vector_load =
+        cmd_load_row(space.tag++, vector_source, args.vec_addr, uint32_t(vector_data.size()));
 
     uint64_t c_fill = space.mem_take(plan.c_bytes);
     tb.mem_random(c_fill, plan.c_bytes);
@@ -209,11 +211,12 @@ JM_TEST(order_release_held) {
 
     Cmd matmul = cmd_matmul(space.tag++, args);
     Cmd b_load = reload(space, plan.loads[1]);
-    std::vector<Cmd> ring = {matmul, b_load, cmd_post_full(space.tag++, post)};
+    Cmd vector_reload = reload(space, vector_load);
+    std::vector<Cmd> ring = {matmul, b_load, vector_reload, cmd_post_full(space.tag++, post)};
     ring = ring + plan.stores;
-    ring.push_back(reload(space, vector_load));
     ring.push_back(cmd_store_row(space.tag++, space.dest_take(post_bytes), post.dst, post_bytes));
-    ReleaseRun run = run_release(tb, ring, b_load, plan.work + post.rows * post.cols / tb.cfg.lanes);
+    uint64_t work = plan.work + post.rows * post.cols / tb.cfg.lanes;
+    ReleaseRun run = run_release(tb, ring, b_load, work);
 
     MatmulRows rows = matmul_rows(tb, args);
     uint64_t release = b_release_rows(rows);
