@@ -602,7 +602,10 @@ Verification
    * - New release and rate tests on the large build
      - ``order_release_a``, ``order_release_b``, ``order_release_held``,
        ``mm_drain_rate``, ``pp_rate_scale_bias`` and
-       ``axi_outstanding_peak`` were run on the small build only.
+       ``axi_outstanding_peak`` were run on the small build only. The
+       large top has not been built with them, so their large-build
+       entries in ``top_large.list`` and ``known_failures.txt`` have not
+       run.
    * - ``dma_load_stream_rate`` at latency 0
      - One load at a time gave 0.937 to 0.940 beats per cycle there,
        close to the bound of 0.95, so the run at latency 200 (0.541 with
