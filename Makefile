@@ -56,7 +56,7 @@ export PYTHON OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 .PHONY: help lint elab test clean tools venv ci mutants
 
 help:
-	@echo "targets: ci lint elab test mutants test-<unit> formal-<unit> test-top test-top-long venv synth clean"
+	@echo "targets: ci lint elab test mutants formal test-<unit> formal-<unit> test-top test-top-long venv synth clean"
 
 # tools and pinned python packages must be present; a missing one fails the target
 define PY_PIN_CHECK
@@ -99,6 +99,7 @@ $(VENV_STAMP): $(PY_REQUIREMENTS)
 	  cp $< $@; }'
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
+include dv/formal.mk
 -include dv/tests/top.mk
 -include dv/tests/perf.mk
 -include syn/synth.mk
@@ -188,7 +189,7 @@ mutants-equiv: tools
 # prerequisite until all other startable targets have started. Each target then runs in a make
 # of its own that shares the job slots, so its finish time is printed as soon as it ends.
 CI_START := $(shell date +%s)
-CI_TARGETS := lint elab test mutants
+CI_TARGETS := lint elab test mutants formal
 
 .PHONY: $(addprefix ci-,$(CI_TARGETS))
 

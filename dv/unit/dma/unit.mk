@@ -30,22 +30,3 @@ test-dma: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-dma-$(build)/Vtb_dma)
 	  done; \
 	done; \
 	exit $$status
-
-# completion order, abort and the sequencer turn of jm_dma with engine stand-ins, a bounded proof
-DMA_FORMAL_TASKS := order cover
-DMA_FORMAL_ORDER_DEPTH = $(shell sed -n "s/^order: depth //p" $(DMA_UNIT_DIR)/formal/dma.sby)
-
-.PHONY: formal-dma
-formal-dma:
-	@mkdir -p $(BUILD_DIR)/unit-dma-formal
-	@for task in $(DMA_FORMAL_TASKS); do \
-	  rm -rf $(CURDIR)/$(BUILD_DIR)/unit-dma-formal/$$task; \
-	  (cd $(DMA_UNIT_DIR)/formal && sby -f dma.sby -d $(CURDIR)/$(BUILD_DIR)/unit-dma-formal/$$task $$task) \
-	    > $(BUILD_DIR)/unit-dma-formal/$$task.log 2>&1 || { tail -n 20 $(BUILD_DIR)/unit-dma-formal/$$task.log; exit 1; }; \
-	  grep -q "DONE (PASS" $(BUILD_DIR)/unit-dma-formal/$$task.log || { tail -n 20 $(BUILD_DIR)/unit-dma-formal/$$task.log; exit 1; }; \
-	  case $$task in \
-	    order) echo "formal-dma order: bounded proof, depth $(DMA_FORMAL_ORDER_DEPTH) cycles";; \
-	    cover) echo "formal-dma cover: every cover reached";; \
-	  esac; \
-	  grep -E "summary: (engine|Elapsed clock)|DONE" $(BUILD_DIR)/unit-dma-formal/$$task.log; \
-	done

@@ -1,4 +1,4 @@
-# region scoreboard, unit testbench and proofs
+# region scoreboard unit testbench
 
 UNIT_TESTS += test-sb
 
@@ -34,23 +34,3 @@ test-sb: $(foreach config,$(SB_CONFIGS),$(BUILD_DIR)/unit-sb-$(config)/Vtb_sb)
 	      | head -n 30; \
 	  done;) \
 	exit $$status
-
-# ordering is a bounded proof, the other groups are complete proofs
-SB_FORMAL_TASKS := order live stall cover
-SB_FORMAL_ORDER_DEPTH = $(shell sed -n "s/^order: depth //p" dv/unit/sb/formal/sb.sby)
-
-.PHONY: formal-sb
-formal-sb:
-	@mkdir -p $(BUILD_DIR)/unit-sb-formal
-	@for task in $(SB_FORMAL_TASKS); do \
-	  rm -rf $(CURDIR)/$(BUILD_DIR)/unit-sb-formal/$$task; \
-	  (cd dv/unit/sb/formal && sby -f sb.sby -d $(CURDIR)/$(BUILD_DIR)/unit-sb-formal/$$task $$task) \
-	    > $(BUILD_DIR)/unit-sb-formal/$$task.log 2>&1 || { tail -n 20 $(BUILD_DIR)/unit-sb-formal/$$task.log; exit 1; }; \
-	  grep -q "DONE (PASS" $(BUILD_DIR)/unit-sb-formal/$$task.log || { tail -n 20 $(BUILD_DIR)/unit-sb-formal/$$task.log; exit 1; }; \
-	  case $$task in \
-	    order) echo "formal-sb order: bounded proof, depth $(SB_FORMAL_ORDER_DEPTH) cycles";; \
-	    cover) echo "formal-sb cover: every cover reached";; \
-	    *) echo "formal-sb $$task: complete proof";; \
-	  esac; \
-	  grep -E "summary: (engine|Elapsed clock)|DONE" $(BUILD_DIR)/unit-sb-formal/$$task.log; \
-	done

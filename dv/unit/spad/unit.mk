@@ -60,15 +60,3 @@ test-spad-large test-spad-small: test-spad-%: $(BUILD_DIR)/unit-spad-%/obj/Vtb
 	done; \
 	echo "spad $*: $$failed failed runs"; \
 	test $$failed -eq 0
-
-# wait bounds of one arbiter, proved with SymbiYosys outside the unit tests
-.PHONY: formal-spad
-
-formal-spad:
-	@for task in prove cover; do \
-	  rm -rf $(CURDIR)/$(BUILD_DIR)/unit-spad-formal/$$task; \
-	  mkdir -p $(CURDIR)/$(BUILD_DIR)/unit-spad-formal; \
-	  (cd dv/unit/spad/formal && sby -f spad_arb.sby -d $(CURDIR)/$(BUILD_DIR)/unit-spad-formal/$$task $$task) \
-	    > $(BUILD_DIR)/unit-spad-formal/$$task.log 2>&1 || { tail -n 20 $(BUILD_DIR)/unit-spad-formal/$$task.log; exit 1; }; \
-	  grep -E "summary|DONE" $(BUILD_DIR)/unit-spad-formal/$$task.log; \
-	done
