@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import re
 import shutil
 import subprocess
 import sys
@@ -70,6 +71,31 @@ def reachable(work, timeout):
     return "not proved"
 
 
+def inductive(work, row, mutated, timeout):
+    # the mutated module, renamed, runs beside the clean one in a harness that states the invariant
+    harness = Path(row["harness"]).resolve()
+    text = (work / "gate" / mutated).read_text()
+    (work / "mutant.sv").write_text(
+        re.sub(rf"^module {row['top']}\b", f"module {row['top']}_mutant", text, flags=re.M))
+    sources = [(work / "gold" / name).resolve() for name in row["sources"].split()]
+    files = sources + [(work / "mutant.sv").resolve(), harness]
+    parameters = " ".join(f"-G {item}" for item in row["parameters"].split() if item)
+    (work / "induct.sby").write_text(
+        "[options]\nmode prove\ndepth 2\n\n[engines]\nsmtbmc yices\n\n[script]\n"
+        f"read_slang {' '.join(path.name for path in files)} --top {harness.stem} {parameters}\n"
+        f"prep -top {harness.stem}\n\n[files]\n" + "".join(f"{path}\n" for path in files))
+    log = work / "induct.log"
+    try:
+        with log.open("w") as handle:
+            subprocess.run(["sby", "-f", "induct.sby", "-d", "induct"], cwd=work, stdout=handle,
+                           stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out (not proved)"
+    if "DONE (PASS" in log.read_text(errors="replace"):
+        return "proved equivalent"
+    return "not proved"
+
+
 def prove(row, timeout):
     work = Path("build/mutants/equiv") / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
@@ -87,6 +113,8 @@ def prove(row, timeout):
         return row, sequential(work, timeout)
     if row["method"] == "pdr":
         return row, reachable(work, timeout)
+    if row["method"] == "induct":
+        return row, inductive(work, row, table[row["id"]]["file"], timeout)
 
     # the mutated register itself differs, so only what it drives is compared
     unmatched = work / "unmatched.txt"
