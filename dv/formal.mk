@@ -6,7 +6,7 @@ FORMAL_UNITS := sb cmd spad dma
 
 formal_dir_sb := dv/unit/sb/formal
 formal_sby_sb := sb.sby
-formal_tasks_sb := order live stall cover
+formal_tasks_sb := order order_wide live stall cover
 
 formal_dir_cmd := dv/unit/cmd/formal
 formal_sby_cmd := cmd.sby
@@ -24,6 +24,7 @@ formal_tasks_dma := order cover
 FORMAL_TIMEOUT ?= 600
 formal_timeout_cmd_order := 1200
 formal_timeout_cmd_stop := 1200
+formal_timeout_sb_order_wide := 1200
 
 formal_timeout = $(or $(formal_timeout_$(1)_$(2)),$(FORMAL_TIMEOUT))
 
@@ -39,7 +40,7 @@ formal_result_cover = every cover reached within $(call formal_option,$(1),$(2),
 
 formal: $(addprefix formal-,$(FORMAL_UNITS))
 
-formal-tools:
+formal-tools: tools
 	@for tool in $(FORMAL_TOOLS); do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done

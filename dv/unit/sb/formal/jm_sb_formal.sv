@@ -1,37 +1,37 @@
 module jm_sb_formal #(
-    parameter int unsigned CHECK   = 0,
-    parameter int unsigned ENTRIES = 3
+    parameter  int unsigned CHECK    = 0,
+    parameter  int unsigned ENTRIES  = 3,
+    parameter  int unsigned ID_W     = 1,
+    parameter  int unsigned RESERVED = 1,
+    parameter  int unsigned REGION_W = 1,
+    parameter  int unsigned ADDR_W   = 2,
+    parameter  int unsigned RELEASES = 2,
+    localparam int unsigned IDS      = 1 << ID_W
 ) (
     input logic clk,
 
-    input logic       reg_valid,
-    input logic       reg_id,
-    input logic       reg_region,
-    input logic       reg_used,
-    input logic       reg_write,
-    input logic [1:0] reg_base,
-    input logic [2:0] reg_end,
-    input logic       reg_last,
+    input logic                reg_valid,
+    input logic [    ID_W-1:0] reg_id,
+    input logic [REGION_W-1:0] reg_region,
+    input logic                reg_used,
+    input logic                reg_write,
+    input logic [  ADDR_W-1:0] reg_base,
+    input logic [    ADDR_W:0] reg_end,
+    input logic                reg_last,
 
-    input logic [1:0] release_valid,
-    input logic [1:0] release_id,
-    input logic [1:0] release_all,
-    input logic [1:0] release_region,
+    input logic [RELEASES-1:0]               release_valid,
+    input logic [RELEASES-1:0][    ID_W-1:0] release_id,
+    input logic [RELEASES-1:0]               release_all,
+    input logic [RELEASES-1:0][REGION_W-1:0] release_region,
 
-    input logic       flush_valid,
-    input logic [1:0] flush_ids,
+    input logic           flush_valid,
+    input logic [IDS-1:0] flush_ids,
 
     // nondeterministic choice of the two ranges watched
     input logic watch_older,
     input logic watch_younger
 );
 
-  localparam int unsigned RESERVED = 1;
-  localparam int unsigned ID_W = 1;
-  localparam int unsigned REGION_W = 1;
-  localparam int unsigned ADDR_W = 2;
-  localparam int unsigned RELEASES = 2;
-  localparam int unsigned IDS = 1 << ID_W;
   localparam int unsigned REGIONS = 1 << REGION_W;
   localparam int unsigned GRANT_LATENCY = 2;
 
@@ -60,7 +60,7 @@ module jm_sb_formal #(
   logic [IDS-1:0] live_now;
   logic oldest_valid;
   logic [ID_W-1:0] oldest_id;
-  logic [3:0] used_ranges;
+  logic [7:0] used_ranges;
   logic registering;
 
   always_comb begin
@@ -172,7 +172,7 @@ module jm_sb_formal #(
   always_comb begin
     if (rst_n && reg_valid) begin
       assume ({1'b0, reg_base} < reg_end);
-      assume (reg_end <= 3'(1 << ADDR_W));
+      assume (reg_end <= (ADDR_W + 1)'(1 << ADDR_W));
       if (live_now[reg_id]) begin
         assume (!complete_q[reg_id]);
         assume (!reg_used || !held_q[reg_id][reg_region]);
@@ -185,14 +185,17 @@ module jm_sb_formal #(
   // an older range and an overlapping younger range of a conflicting kind, each watched until
   // its region or command is released
   logic older_watch_q;
-  logic older_id_q;
-  logic older_region_q;
+  logic [ID_W-1:0] older_id_q;
+  logic [REGION_W-1:0] older_region_q;
   logic older_write_q;
-  logic [1:0] older_base_q;
-  logic [2:0] older_end_q;
+  logic [ADDR_W-1:0] older_base_q;
+  logic [ADDR_W:0] older_end_q;
   logic younger_watch_q;
-  logic younger_id_q;
-  logic younger_region_q;
+  logic [ID_W-1:0] younger_id_q;
+  logic [REGION_W-1:0] younger_region_q;
+  logic younger_write_q;
+  logic [ADDR_W-1:0] younger_base_q;
+  logic [ADDR_W:0] younger_end_q;
   logic older_gone;
   logic younger_gone;
   logic take_younger;
@@ -228,6 +231,9 @@ module jm_sb_formal #(
       younger_watch_q <= 1'b0;
       younger_id_q <= '0;
       younger_region_q <= '0;
+      younger_write_q <= 1'b0;
+      younger_base_q <= '0;
+      younger_end_q <= '0;
     end else begin
       if (older_watch_q && older_gone) begin
         older_watch_q <= 1'b0;
@@ -248,6 +254,125 @@ module jm_sb_formal #(
         younger_watch_q <= 1'b1;
         younger_id_q <= reg_id;
         younger_region_q <= reg_region;
+        younger_write_q <= reg_write;
+        younger_base_q <= reg_base;
+        younger_end_q <= reg_end;
+      end
+    end
+  end
+
+  // where the watched ranges stand in the table
+  logic older_staged;
+  logic younger_staged;
+  logic [ENTRIES-1:0] older_entry;
+  logic [ENTRIES-1:0] younger_entry;
+
+  assign older_staged = u_sb.s0_valid_q && u_sb.s0_q.used && (u_sb.s0_q.id == older_id_q) &&
+      (u_sb.s0_q.region == older_region_q);
+  assign younger_staged = u_sb.s0_valid_q && u_sb.s0_q.used && (u_sb.s0_q.id == younger_id_q) &&
+      (u_sb.s0_q.region == younger_region_q);
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      older_entry[e] = u_sb.valid_q[e] && (u_sb.entry_q[e].id == older_id_q) &&
+          (u_sb.entry_q[e].region == older_region_q);
+      younger_entry[e] = u_sb.valid_q[e] && (u_sb.entry_q[e].id == younger_id_q) &&
+          (u_sb.entry_q[e].region == younger_region_q);
+    end
+  end
+
+  // Induction needs the table tied to the port view and to the watched ranges. These hold on
+  // the registered table state only, so they do not depend on the release-to-ready timing.
+  always_comb begin
+    if (rst_n && CHECK == 0) begin
+      assert ($countones(live_q & ~complete_q) <= 1);
+      for (int i = 0; i < IDS; i++) begin
+        if (complete_q[i]) begin
+          assert (live_q[i]);
+        end
+        if (u_sb.live_q[i]) begin
+          assert (live_q[i]);
+        end
+        if (u_sb.complete_q[i]) begin
+          assert (complete_q[i]);
+        end
+        if (live_q[i] && !u_sb.live_q[i]) begin
+          assert (u_sb.s0_valid_q && (u_sb.s0_q.id == ID_W'(i)));
+          assert ((live_q & ~complete_q & ~(IDS'(1) << i)) == '0);
+        end
+        for (int j = 0; j < IDS; j++) begin
+          if (i != j && u_sb.live_q[i] && u_sb.live_q[j]) begin
+            assert (u_sb.older_q[i][j] != u_sb.older_q[j][i]);
+          end
+          if (i != j && live_q[i] && !complete_q[i] && u_sb.live_q[i] && u_sb.live_q[j]) begin
+            assert (u_sb.older_q[i][j]);
+          end
+        end
+      end
+
+      if (u_sb.s0_valid_q) begin
+        assert (live_q[u_sb.s0_q.id]);
+        assert (!u_sb.complete_q[u_sb.s0_q.id]);
+        if (u_sb.s0_q.last) begin
+          assert (complete_q[u_sb.s0_q.id]);
+        end
+        if (u_sb.s0_q.used) begin
+          assert (held_q[u_sb.s0_q.id][u_sb.s0_q.region]);
+        end
+      end
+
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (u_sb.valid_q[e]) begin
+          assert (u_sb.live_q[u_sb.entry_q[e].id]);
+          assert (held_q[u_sb.entry_q[e].id][u_sb.entry_q[e].region]);
+        end
+      end
+
+      if (older_watch_q) begin
+        assert (live_q[older_id_q] && held_q[older_id_q][older_region_q]);
+        assert (older_staged || (older_entry != '0));
+        if (older_staged) begin
+          assert (u_sb.s0_q.write == older_write_q);
+          assert (u_sb.s0_q.base == older_base_q && u_sb.s0_q.range_end == older_end_q);
+        end
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (older_entry[e]) begin
+            assert (u_sb.entry_q[e].write == older_write_q);
+            assert (u_sb.entry_q[e].base == older_base_q);
+            assert (u_sb.entry_q[e].range_end == older_end_q);
+          end
+        end
+      end
+
+      if (older_watch_q && younger_watch_q) begin
+        assert (!older_staged);
+        assert (younger_id_q != older_id_q);
+        assert (younger_write_q || older_write_q);
+        assert ({1'b0, younger_base_q} < older_end_q && {1'b0, older_base_q} < younger_end_q);
+        assert (live_q[younger_id_q] && held_q[younger_id_q][younger_region_q]);
+        assert (younger_staged || (younger_entry != '0));
+        if (u_sb.live_q[younger_id_q]) begin
+          assert (u_sb.older_q[younger_id_q][older_id_q]);
+        end
+        if (younger_staged) begin
+          assert (u_sb.s0_q.write == younger_write_q);
+          assert (u_sb.s0_q.base == younger_base_q && u_sb.s0_q.range_end == younger_end_q);
+        end
+        if (younger_entry != '0) begin
+          assert (!u_sb.grant_q[younger_id_q]);
+        end
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (younger_entry[e]) begin
+            assert (u_sb.entry_q[e].write == younger_write_q);
+            assert (u_sb.entry_q[e].base == younger_base_q);
+            assert (u_sb.entry_q[e].range_end == younger_end_q);
+            for (int f = 0; f < ENTRIES; f++) begin
+              if (older_entry[f]) begin
+                assert (u_sb.conflict_q[e][f]);
+              end
+            end
+          end
+        end
       end
     end
   end
@@ -256,11 +381,11 @@ module jm_sb_formal #(
   logic [IDS-1:0] granted_q;
   logic [IDS-1:0] cleared_q;
   logic [1:0] oldest_cycles_q;
-  logic oldest_id_q;
+  logic [ID_W-1:0] oldest_id_q;
   logic roomy;
   logic oldest_ready;
 
-  assign roomy = used_ranges <= 4'(ENTRIES - RESERVED);
+  assign roomy = used_ranges <= 8'(ENTRIES - RESERVED);
   assign oldest_ready = oldest_valid && complete_q[oldest_id] && roomy && !cleared[oldest_id];
 
   always_ff @(posedge clk) begin
@@ -307,13 +432,13 @@ module jm_sb_formal #(
 
       // decode is stalled only by a full table
       if (CHECK == 2 && reg_valid && !reg_ready && !flush_valid) begin
-        assert (used_ranges > 4'(ENTRIES - RESERVED));
+        assert (used_ranges > 8'(ENTRIES - RESERVED));
       end
 
       // the oldest command also takes the reserved entries
       if (CHECK == 2 && reg_valid && !reg_ready && !flush_valid && release_valid == '0 &&
           oldest_valid && live_q == (IDS'(1) << oldest_id)) begin
-        assert (used_ranges > 4'(ENTRIES));
+        assert (used_ranges > 8'(ENTRIES));
       end
 
       cover (older_watch_q && younger_watch_q && older_write_q);

@@ -1,25 +1,30 @@
 [tasks]
 order
+order_wide
 live
 stall
 cover
 
 [options]
-order: mode bmc
-order: depth 16
+order: mode prove
+order: depth 1
+order_wide: mode prove
+order_wide: depth 1
 live: mode prove
 stall: mode prove
 cover: mode cover
 cover: depth 16
 
 [engines]
-order: abc bmc3
+order: smtbmc yices
+order_wide: smtbmc yices
 live: abc pdr
 stall: abc pdr
 cover: smtbmc yices
 
 [script]
 order: read_slang jm_sb.sv jm_sb_formal.sv --top jm_sb_formal -G CHECK=0
+order_wide: read_slang jm_sb.sv jm_sb_formal.sv --top jm_sb_formal -G CHECK=0 -G ENTRIES=8 -G RESERVED=2 -G ID_W=3 -G REGION_W=2 -G ADDR_W=6 -G RELEASES=3
 cover: read_slang jm_sb.sv jm_sb_formal.sv --top jm_sb_formal -G CHECK=0
 live: read_slang jm_sb.sv jm_sb_formal.sv --top jm_sb_formal -G CHECK=1
 stall: read_slang jm_sb.sv jm_sb_formal.sv --top jm_sb_formal -G CHECK=2 -G ENTRIES=2
