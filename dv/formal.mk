@@ -10,7 +10,7 @@ formal_tasks_sb := order order_wide live stall cover
 
 formal_dir_cmd := dv/unit/cmd/formal
 formal_sby_cmd := cmd.sby
-formal_tasks_cmd := order stop cover
+formal_tasks_cmd := order stop abort cover
 
 formal_dir_spad := dv/unit/spad/formal
 formal_sby_spad := spad_arb.sby
@@ -20,7 +20,7 @@ formal_dir_dma := dv/unit/dma/formal
 formal_sby_dma := dma.sby
 formal_tasks_dma := order cover
 
-# wall-clock seconds per task, over twice the time measured on a loaded machine
+# wall-clock seconds per task, with room over the times measured on a heavily loaded machine
 FORMAL_TIMEOUT ?= 600
 formal_timeout_cmd_order := 1200
 formal_timeout_cmd_stop := 1200

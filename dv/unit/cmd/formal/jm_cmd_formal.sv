@@ -2,7 +2,8 @@ module jm_cmd_formal
   import jm_pkg::*;
   import jm_cmd_pkg::*;
 #(
-    parameter bit STRICT_STOP = 1'b0
+    parameter bit STRICT_STOP = 1'b0,
+    parameter bit ABORT_HOLD  = 1'b0
 ) (
     input logic clk,
 
@@ -341,9 +342,27 @@ module jm_cmd_formal
     end
   end
 
+  // abort and engine idle seen last cycle
+  logic past_valid_q = 1'b0;
+  logic eng_abort_q;
+  logic engines_idle_q;
+
+  always_ff @(posedge clk) begin
+    past_valid_q   <= rst_n;
+    eng_abort_q    <= eng_abort;
+    engines_idle_q <= dma_idle && seq_idle;
+  end
+
+  // the abort ends only after both engines reported idle, a complete proof on its own
+  always_comb begin
+    if (ABORT_HOLD && rst_n && past_valid_q && eng_abort_q && !eng_abort) begin
+      assert (engines_idle_q);
+    end
+  end
+
   // properties
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && !ABORT_HOLD) begin
 
       // an engine command enters the retirement queue as it is taken, into a free entry
       if (issue && issue_engine) begin
