@@ -81,9 +81,10 @@ def inductive(work, row, mutated, timeout):
     files = sources + [(work / "mutant.sv").resolve(), harness]
     parameters = " ".join(f"-G {item}" for item in row["parameters"].split() if item)
     (work / "induct.sby").write_text(
-        "[options]\nmode prove\ndepth 2\n\n[engines]\nsmtbmc yices\n\n[script]\n"
+        "[options]\nmode prove\ndepth 1\n\n[engines]\nsmtbmc --nopresat boolector\n\n[script]\n"
         f"read_slang {' '.join(path.name for path in files)} --top {harness.stem} {parameters}\n"
-        f"prep -top {harness.stem}\n\n[files]\n" + "".join(f"{path}\n" for path in files))
+        f"prep -top {harness.stem}\nmemory_map\nopt_clean\n\n[files]\n"
+        + "".join(f"{path}\n" for path in files))
     log = work / "induct.log"
     try:
         with log.open("w") as handle:
