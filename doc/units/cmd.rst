@@ -184,18 +184,28 @@ The ring has 8 slots and RING_TAIL is fixed after reset. CMD_ID_W is 3, as in th
 
    * - Property
      - Task
+     - Assertion in ``jm_cmd_chk``
    * - An engine command takes a retirement entry in the cycle it leaves decode, and an entry is reused only after its command has retired.
      - order
+     - "engine command left decode without a retirement entry", "reused before its command retired"
    * - An engine takes a command at most once, only after decode, and only the engine of its kind.
      - order
+     - "took id twice, unissued or of another engine"
    * - Commands retire once each and in ring order, RING_HEAD is at the slot of the retiring command, and an engine command retires only after its engine completed it.
      - order
+     - "retired out of order, twice or before its engine completed", "head jumped"
    * - From the cycle after the stop point is set, no descriptor younger than the stop point is newly offered to an engine.
      - order
+     - "offered id, younger than failing id"
    * - A drain ends with RING_HEAD at the latched tail.
      - order
+     - "sweep ended at slot before slot"
    * - No engine takes a command younger than the failing one once the failure has arrived.
      - stop
+     - "offered id, younger than failing id", which also covers a command left in a descriptor register
+   * - ``cmd_eng_abort`` falls only in the cycle after ``dma_cmd_idle`` and ``seq_cmd_idle`` were both high.
+     - abort
+     - "abort released before the DMA and the sequencer were idle"
 
 .. list-table::
    :header-rows: 1
@@ -209,9 +219,14 @@ The ring has 8 slots and RING_TAIL is fixed after reset. CMD_ID_W is 3, as in th
    * - stop
      - abc bmc3
      - bounded proof, depth 12 cycles
+   * - abort
+     - smtbmc yices
+     - complete proof, k-induction of depth 1
    * - cover
      - smtbmc yices
      - every cover reached within 12 cycles
+
+The abort task is built with ABORT_HOLD set, which leaves out the bounded properties, so that its one property is proved by induction. Every engine reader that marks reads dropped under the abort relies on it, because ``seq_cmd_idle`` includes the idle of each feeder reader.
 
 The stop task covers the descriptor registers as well as the queue heads. A younger command that left its queue before the stop point was set stays in its register with its valid withdrawn, so the engine never takes it. ``jm_cmd_chk`` asserts the same rule in simulation.
 

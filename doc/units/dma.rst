@@ -181,6 +181,20 @@ Verification
 .. list-table::
    :header-rows: 1
 
+   * - Property of ``make formal-dma``, task order
+     - Assertion in ``jm_dma_chk``
+   * - each done is the oldest descriptor of its queue that has none yet
+     - "command queue done for slot out of order", "sequencer queue done for slot out of order"
+   * - no done is reported during an abort
+     - "done reported during an abort"
+   * - nothing is left without a done once the DMA is idle
+     - "idle with command and sequencer descriptors not done"
+   * - a waiting command head is passed by at most 4 sequencer descriptors
+     - "command head passed by sequencer descriptors"
+
+.. list-table::
+   :header-rows: 1
+
    * - Property
      - Checker
    * - burst shape: AxSIZE is the bus width, at most 1 KiB, no 4 KiB crossing

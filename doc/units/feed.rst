@@ -205,4 +205,4 @@ Timing
 Abort
 -----
 
-While ``cmd_eng_abort`` is asserted, the pass queue, landing buffers, pickers, the scale group queue, both transpose and column buffers and bank state are cleared, no request is issued and only invalid rows are launched. Reads already accepted are marked dropped, and their data is discarded when it returns. ``feed_seq_idle`` is asserted when the pass queue is empty, no request is held and no read is in flight.
+While ``cmd_eng_abort`` is asserted, the pass queue, landing buffers, pickers, the scale group queue, both transpose and column buffers and bank state are cleared, no request is issued and only invalid rows are launched. Reads already accepted are marked dropped, and their data is discarded when it returns. ``feed_seq_idle`` is asserted when the pass queue is empty, no request is held and no read is in flight. The command processor releases ``cmd_eng_abort`` only in the cycle after ``seq_cmd_idle``, which includes ``feed_seq_idle``, was high (``make formal-cmd``, task abort), so no read accepted during an abort is still in flight when the abort ends.

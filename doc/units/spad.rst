@@ -102,7 +102,7 @@ The round-robin pointer is shared by classes 1 and 3 and moves past every port i
      - 15
 
 
-Both bounds are proved by ``make formal-spad`` on one arbiter with its age counters, and cover traces reach them. A request is therefore accepted no later than its 16th cycle of valid.
+Both bounds are proved by ``make formal-spad`` (task prove) on one arbiter with its age counters, and cover traces reach them (task cover). A request is therefore accepted no later than its 16th cycle of valid. ``jm_spad_chk``, bound to ``jm_spad``, asserts the same bound on every port in every simulation ("spad port waited cycles").
 
 RAM wrapper
 -----------

@@ -18,6 +18,8 @@ module jm_cmd_chk
     input logic         seq_cmd_done_valid,
     input jm_done_t     seq_cmd_done,
     input logic         cmd_eng_abort,
+    input logic         dma_cmd_idle,
+    input logic         seq_cmd_idle,
 
     input logic                      cmd_axi_ar_valid,
     input logic                      cmd_axi_ar_ready,
@@ -86,6 +88,11 @@ module jm_cmd_chk
       cmd_vpu_pp
   ))
   else $error("post-process descriptor dropped before ready");
+
+  // the engines see the abort end only after both reported idle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(cmd_eng_abort) |-> $past(dma_cmd_idle && seq_cmd_idle))
+  else $error("abort released before the DMA and the sequencer were idle");
 
   // nothing younger than a known failure is offered to an engine
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -70,6 +70,8 @@ bind jm_cmd jm_cmd_chk u_cmd_chk (
     .seq_cmd_done_valid(seq_cmd_done_valid),
     .seq_cmd_done      (seq_cmd_done),
     .cmd_eng_abort     (cmd_eng_abort),
+    .dma_cmd_idle      (dma_cmd_idle),
+    .seq_cmd_idle      (seq_cmd_idle),
     .cmd_axi_ar_valid  (cmd_axi_ar_valid),
     .cmd_axi_ar_ready  (cmd_axi_ar_ready),
     .cmd_axi_ar        (cmd_axi_ar),

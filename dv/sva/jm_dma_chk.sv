@@ -178,35 +178,44 @@ module jm_dma_chk
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_eng_abort |-> !dma_cmd_done_valid && !dma_seq_done_valid);
+      cmd_eng_abort |-> !dma_cmd_done_valid && !dma_seq_done_valid)
+  else $error("done reported during an abort");
 
   // every done belongs to the oldest accepted descriptor of its queue, loads and stores alike,
   // and none is missing once the DMA is idle
   jm_job_t cmd_jobs[$];
   jm_job_t seq_jobs[$];
+  logic idle_left;
+  logic cmd_done_wrong;
+  logic seq_done_wrong;
+
+  assign idle_left = dma_cmd_idle && (cmd_jobs.size() != 0 || seq_jobs.size() != 0);
+  assign cmd_done_wrong = dma_cmd_done_valid &&
+      (cmd_jobs.size() == 0 || cmd_jobs[0] != dma_cmd_done_job);
+  assign seq_done_wrong = dma_seq_done_valid &&
+      (seq_jobs.size() == 0 || seq_jobs[0] != dma_seq_done_job);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || cmd_eng_abort) begin
       cmd_jobs.delete();
       seq_jobs.delete();
     end else begin
-      assert (!dma_cmd_idle || (cmd_jobs.size() == 0 && seq_jobs.size() == 0))
-      else $error("idle with %0d command and %0d sequencer descriptors not done", cmd_jobs.size(),
-                  seq_jobs.size());
-      if (dma_cmd_done_valid) begin
-        assert (cmd_jobs.size() != 0 && cmd_jobs[0] == dma_cmd_done_job)
-        else $error("command queue done for slot %0d out of order", dma_cmd_done_job.slot);
-        if (cmd_jobs.size() != 0) void'(cmd_jobs.pop_front());
-      end
-      if (dma_seq_done_valid) begin
-        assert (seq_jobs.size() != 0 && seq_jobs[0] == dma_seq_done_job)
-        else $error("sequencer queue done for slot %0d out of order", dma_seq_done_job.slot);
-        if (seq_jobs.size() != 0) void'(seq_jobs.pop_front());
-      end
+      if (dma_cmd_done_valid && cmd_jobs.size() != 0) void'(cmd_jobs.pop_front());
+      if (dma_seq_done_valid && seq_jobs.size() != 0) void'(seq_jobs.pop_front());
       if (cmd_dma_desc_valid && cmd_dma_desc_ready) cmd_jobs.push_back(cmd_dma_desc_job);
       if (seq_dma_desc_valid && seq_dma_desc_ready) seq_jobs.push_back(seq_dma_desc_job);
     end
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort) !idle_left)
+  else $error("idle with %0d command and %0d sequencer descriptors not done", cmd_jobs.size(),
+              seq_jobs.size());
+
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort) !cmd_done_wrong)
+  else $error("command queue done for slot %0d out of order", dma_cmd_done_job.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort) !seq_done_wrong)
+  else $error("sequencer queue done for slot %0d out of order", dma_seq_done_job.slot);
 
   // a waiting command head is passed by at most DMA_SEQ_RUN sequencer grants of its engine
   int passed_q;
