@@ -29,7 +29,7 @@ The state of every test is in ``dv/tests/README.rst``.
        into A after the matmul, small build); ``make test-ctrl``
        concurrent (every engine handshake checked against the ranges of
        older unfinished commands); ``make test-sb`` and ``make formal-sb``
-       (scoreboard unit, ordering proved to 16 cycles)
+       (scoreboard unit, ordering proved by induction)
    * - DR-2
      - high
      - A load at the DMA queue head waits for a running matmul's read of

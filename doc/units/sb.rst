@@ -133,7 +133,7 @@ Verification
      - 20
      - 1 to 300,000 bytes
 
-``make formal-sb`` runs SymbiYosys on ``jm_sb_formal`` with 3 entries (2 for the stall task, so that a command of two ranges needs the reserved entry), 1 reserved, 2 command ids, 2 regions and 2-bit addresses. The harness assumes ring-order registration and leaves releases and flushes free. It watches one range of an older command and one overlapping range of a younger command of a conflicting kind, each chosen by a free input.
+``make formal-sb`` runs SymbiYosys on ``jm_sb_formal`` with 3 entries (2 for the stall task, so that a command of two ranges needs the reserved entry), 1 reserved, 2 command ids, 2 regions, 2-bit addresses and 2 release ports. Task order_wide repeats the ordering proof with 8 entries, 2 reserved, 8 command ids as at the top level, 4 regions, 6-bit addresses and 3 release ports. The harness assumes ring-order registration and leaves every release port (whole command or one region) and the flush free. It watches one range of an older command and one overlapping range of a younger command of a conflicting kind, each chosen by a free input. Each proved property is also asserted by the bound checker ``jm_sb_chk`` in every simulation of ``jm_sb``, where the reference ``jm_sb_shadow`` stands in for the watched ranges.
 
 .. list-table::
    :header-rows: 1
@@ -141,19 +141,56 @@ Verification
    * - Task
      - Property
      - Result
-   * - order
+     - Assertion in ``jm_sb_chk``
+   * - order, order_wide
      - the younger command is not granted while both watched ranges are held (read after write, write after read, write after write)
-     - bounded proof, depth 16 cycles (abc bmc3)
+     - complete proof, k-induction of depth 1 (smtbmc yices)
+     - "granted a read under an older write", "granted a write under an older read", "granted a write under an older write"
    * - live
-     - a grant names a live, completely registered command and holds until its release, and the oldest complete command is granted within 2 cycles while the table has room outside the reserved entries
+     - a grant names a live, completely registered command
      - complete proof (abc pdr)
+     - "grant to command without a complete registration"
+   * - live
+     - a grant holds until its command is released or flushed
+     - complete proof (abc pdr)
+     - "grant of command withdrawn"
+   * - live
+     - the oldest complete command is granted within 2 cycles while the table has room outside the reserved entries
+     - complete proof (abc pdr)
+     - "free of hazards but not granted" (every command without a hazard, not only the oldest)
    * - stall
-     - registration is refused only when more than ENTRIES - RESERVED ranges are held, and only when the table is full while the oldest command registers alone
+     - registration is refused only when more than ENTRIES - RESERVED ranges are held
      - complete proof (abc pdr)
+     - "registration refused with free entries"
+   * - stall
+     - with the oldest command registering alone, registration is refused only when the table is full
+     - complete proof (abc pdr)
+     - "oldest command kept out of a free entry"
    * - cover
      - both conflict kinds and a decode stall are reached
-     - reached (smtbmc yices)
+     - reached within 16 cycles (smtbmc yices)
+     - none
 
-The ordering task is bounded because abc pdr did not finish on it within four minutes and k-induction of depth 16 fails its induction step, since the harness states no invariant that ties the watched ranges to the table. Depth 16 covers filling the table, releasing every entry and reusing both ids.
+The ordering proof closes because the harness also asserts invariants that tie the table to the commands seen at the ports and to the watched ranges. They are written on the registered table state (entries, conflict matrix, age matrix, register stage and grant register), so they hold whatever the number of cycles from a release to ``sb_cmd_reg_ready``. Every invariant is proved by the same induction. Those that do not name a watched range are also asserted by ``jm_sb_chk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Assertion in ``jm_sb_chk``
+   * - A command that is live or complete in the table is live or complete at the ports.
+     - "live or complete in the table but not at the ports"
+   * - At most one command is still registering, and it is younger than every other live command.
+     - "still registering but not the youngest"
+   * - Of two live commands, exactly one is older than the other in the age matrix.
+     - "age of live commands not one way"
+   * - A range in the register stage belongs to a command that is not yet complete in the table.
+     - proof only, because a tile range of the oldest command is registered after its last range
+   * - Every entry belongs to a live command and to a region held at the ports.
+     - "held for commands not live" (the command only)
+   * - A watched range stands in the register stage or in an entry with its own fields, and once the younger range is watched the older one is in an entry.
+     - proof only
+   * - The entry of the younger range has its conflict bit set against the entry of the older range, and the younger command's grant register is clear.
+     - "miss a conflict with an overlapping older entry", which asserts the conflict bit for every overlapping pair of conflicting kinds in the table
 
 Rows 41 to 46 of ``dv/mutants/table.csv`` are drawn from ``jm_sb``, and ``make mutants`` expects ``make test-sb`` to kill each of them.

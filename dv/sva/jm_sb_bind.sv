@@ -28,5 +28,11 @@ bind jm_sb jm_sb_chk #(
     .s0_used               (s0_q.used),
     .s0_oldest             (s0_oldest),
     .s0_take               (s0_take),
-    .free_any              (free_count != '0)
+    .free_any              (free_count != '0),
+    .valid                 (valid_q),
+    .entries               (entry_q),
+    .conflict              (conflict_q),
+    .sb_live               (live_q),
+    .sb_complete           (complete_q),
+    .sb_older              (older_q)
 );

@@ -5,7 +5,8 @@ module jm_sb_chk #(
     parameter  int unsigned REGION_W = 3,
     parameter  int unsigned ADDR_W   = 20,
     parameter  int unsigned RELEASES = 2,
-    localparam int unsigned IDS      = 1 << ID_W
+    localparam int unsigned IDS      = 1 << ID_W,
+    localparam int unsigned ENTRY_W  = ID_W + REGION_W + 1 + 2 * ADDR_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,12 +35,30 @@ module jm_sb_chk #(
     input logic s0_used,
     input logic s0_oldest,
     input logic s0_take,
-    input logic free_any
+    input logic free_any,
+
+    // table state
+    input logic [ENTRIES-1:0]              valid,
+    input logic [ENTRIES-1:0][ENTRY_W-1:0] entries,
+    input logic [ENTRIES-1:0][ENTRIES-1:0] conflict,
+    input logic [    IDS-1:0]              sb_live,
+    input logic [    IDS-1:0]              sb_complete,
+    input logic [    IDS-1:0][    IDS-1:0] sb_older
 );
 
   // grant latency from the last accepted range or the last release
   localparam int unsigned GRANT_LATENCY = 2;
 
+  // same layout as the table entry of jm_sb
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic [REGION_W-1:0] region;
+    logic write;
+    logic [ADDR_W-1:0] base;
+    logic [ADDR_W:0] range_end;
+  } entry_t;
+
+  logic [IDS-1:0] live;
   logic [IDS-1:0] complete;
   logic [IDS-1:0] raw;
   logic [IDS-1:0] war;
@@ -72,7 +91,7 @@ module jm_sb_chk #(
       .release_region(unit_sb_release_region),
       .flush_valid   (cmd_sb_flush_valid),
       .flush_ids     (cmd_sb_flush_ids),
-      .live          (),
+      .live          (live),
       .complete      (complete),
       .raw           (raw),
       .war           (war),
@@ -128,6 +147,61 @@ module jm_sb_chk #(
         (sb_cmd_granted[i] && !cleared[i]) |=> sb_cmd_granted[i])
     else $error("grant of command %0d withdrawn", i);
   end
+
+  // table invariants of the ordering proof
+  entry_t [ENTRIES-1:0] entry;
+  logic [ENTRIES-1:0] orphan;
+  logic [ENTRIES-1:0] conflict_missing;
+  logic [IDS-1:0] age_broken;
+  logic [IDS-1:0] registering_not_youngest;
+
+  assign entry = entries;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      orphan[e] = valid[e] && !sb_live[entry[e].id];
+      conflict_missing[e] = 1'b0;
+      for (int f = 0; f < ENTRIES; f++) begin
+        if (valid[e] && valid[f] && (entry[e].id != entry[f].id) &&
+            sb_older[entry[e].id][entry[f].id] && (entry[e].write || entry[f].write) &&
+            ({1'b0, entry[e].base} < entry[f].range_end) &&
+            ({1'b0, entry[f].base} < entry[e].range_end) && !conflict[e][f]) begin
+          conflict_missing[e] = 1'b1;
+        end
+      end
+    end
+    for (int i = 0; i < IDS; i++) begin
+      age_broken[i] = 1'b0;
+      registering_not_youngest[i] = 1'b0;
+      for (int j = 0; j < IDS; j++) begin
+        if (i != j && sb_live[i] && sb_live[j]) begin
+          age_broken[i] |= sb_older[i][j] == sb_older[j][i];
+          registering_not_youngest[i] |= live[i] && !complete[i] && !sb_older[i][j];
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) orphan == '0)
+  else $error("entries %b held for commands not live", orphan);
+
+  assert property (@(posedge clk) disable iff (!rst_n) conflict_missing == '0)
+  else $error("entries %b miss a conflict with an overlapping older entry", conflict_missing);
+
+  assert property (@(posedge clk) disable iff (!rst_n) age_broken == '0)
+  else $error("age of live commands %b not one way", age_broken);
+
+  assert property (@(posedge clk) disable iff (!rst_n) registering_not_youngest == '0)
+  else $error("command %b still registering but not the youngest", registering_not_youngest);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((sb_live & ~live) == '0) && ((sb_complete & ~complete) == '0))
+  else
+    $error(
+        "commands live %b or complete %b in the table but not at the ports",
+        sb_live & ~live,
+        sb_complete & ~complete
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (cmd_sb_reg_valid && !sb_cmd_reg_ready && !cmd_sb_flush_valid) |->
