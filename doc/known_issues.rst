@@ -19,12 +19,13 @@ Features not built
        drain, and at 8 passes it lowered ``gemm_fp_rate`` below its 0.98
        rows per cycle. In such a matmul without a resident A the last
        drain and store follow the last pass.
-   * - make coverage, formal, pnr, model
-     - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
-       proof (``make formal-spad``) that is outside CI, and so are the
-       scoreboard proofs (``make formal-sb``), the DMA completion-order
-       proof (``make formal-dma``) and the command processor proofs
-       (``make formal-cmd``).
+   * - make coverage, formal, pnr
+     - Coverage and pnr are not built. ``make formal`` is part of CI and
+       runs every SymbiYosys task of the scoreboard, the command
+       processor, the scratchpad arbiter and the DMA, each with a
+       wall-clock limit that fails the target. The command processor's
+       order and stop tasks and the DMA's order task are bounded proofs,
+       listed below.
 
 Limits of what is built
 -----------------------
@@ -49,12 +50,14 @@ Limits of what is built
        through make synth.
      - A block is written by stored row and read by array row in the same
        cycles, which one macro port cannot serve.
-   * - The scoreboard's ordering proof (``make formal-sb``, task order) is
-       bounded at 16 cycles, with 3 entries, 2 command ids and 2-bit
-       addresses.
-     - abc pdr does not finish on it within four minutes, and k-induction
-       fails without an invariant that ties the watched ranges to the
-       table. The other scoreboard tasks are complete proofs.
+   * - The scoreboard's ordering proof (``make formal-sb``, tasks order
+       and order_wide) is complete for tables of 3 and 8 entries with
+       addresses of 2 and 6 bits, not for the 26 entries and 20-bit
+       addresses of the top level.
+     - A k-induction run at the top-level sizes was stopped after seven
+       minutes without a result. ``jm_sb_chk`` asserts the ordering rules
+       and the table invariants of the proof in every simulation, which
+       includes the wide configuration of ``make test-sb``.
    * - A range that the oldest command registers after younger commands
        (a tile range) must lie inside a range of its own of the same kind,
        and at most RESERVED (2) such ranges may be held at a time.
@@ -439,30 +442,33 @@ Verification
        ``cvt_dr7_u8_sum`` run the full K with operands in memory and pass
        on the small build.
    * - Surviving mutants
-     - Of the 81 rows in ``dv/mutants/table.csv``, 71 run in
-       ``make mutants`` and five of those survive their targets. Four of
-       them (17, 31, 37 and 40) are proved equivalent to the design by
-       ``make mutants-equiv``, which runs inside ``make mutants``. Mutant
-       30 is waived without a proof: it keeps the drop flag of a read only
-       while abort is held, which the abort handshake of the command
-       processor guarantees, and a module-level proof cannot see that
-       protocol. Mutant 47, waived before, is now killed by ``make
-       test-seq``, which draws E2M1 commands with odd lengths.
+     - Of the 81 rows in ``dv/mutants/table.csv``, 76 run in
+       ``make mutants``. The known survivors are 17, 30, 31, 37, 40 and
+       70, and ``make mutants-equiv``, which runs inside ``make
+       mutants``, proves each of them equivalent to the design, so no
+       survivor is waived without a proof. Mutant 30 is proved with the
+       feeder reader's flush released only in the cycle after the reader
+       was idle, which ``make formal-cmd`` (task abort) proves for
+       ``cmd_eng_abort`` and which holds for every reader because
+       ``seq_cmd_idle`` includes ``feed_seq_idle``. The target of row 70
+       has not been run since the row left ``pending.txt``. Mutant 47,
+       waived before, is now killed by ``make test-seq``, which draws
+       E2M1 commands with odd lengths.
    * - Mutant rows not yet run to a result
-     - Rows 53 to 78 were drawn from the PE array, the column reduction,
-       the feeder's weight and transpose buffers and the DMA intake, and
-       rows 79 to 86 from the split post-processor. Ten of them (55 to 58,
-       61 to 64, 69 and 70) are listed in ``dv/mutants/pending.txt`` and
-       are not run by ``make mutants``, which prints each as not run. The
-       runs of 55 to 58, 61 to 64 and 69 ran into the 1,800 s wall-clock
-       limit on a machine under heavy load, mostly while the testbench
-       compiled, so they have no result. Reading the lines of 61, 62 and
-       64 suggests equivalent mutants that need proofs. Mutant 70 was
-       proved equivalent once by the ``pdr`` method of ``equiv.py`` in
-       713 s, and a second run did not end within 1,800 s. Rows 53 and 59
-       survived their first runs and are killed since ``make test-array``
-       gained stronger checks (``jm_pe_array_chk`` and
-       ``tb_colred_round``).
+     - Rows 61 to 64 and 69 are listed in ``dv/mutants/pending.txt`` and
+       are not run by ``make mutants``, which prints each as not run.
+       Their runs with ``run.py --jobs 2 --timeout 3600`` were started on
+       a machine with a load average of 30 to 40 and had not ended when
+       this list was written, because the small-build array testbench
+       took over 30 minutes to compile there. Rows 55 to 58 were killed
+       by ``make test-array`` in the same kind of run, about 30 minutes
+       each. Reading the lines of 61, 62 and 64 suggests equivalent
+       mutants (a valid or bank flag whose value is read only behind
+       another valid). A proof needs the whole ``jm_colred_col`` (61 and
+       64) or ``jm_colred`` (62), and ``pdr`` and the ``equiv`` method
+       with 26 unrolled cycles had not ended on them either. Rows 53 and 59 survived their first runs and are
+       killed since ``make test-array`` gained stronger checks
+       (``jm_pe_array_chk`` and ``tb_colred_round``).
    * - Mutant rows whose lines moved
      - Later changes moved the lines of rows 8, 13 to 16, 18, 21, 22 and
        27 to 30, and ``run.py`` finds each by its text. The text of rows

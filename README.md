@@ -81,7 +81,7 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs four targets side by side and prints when each one passed or
+It runs five targets side by side and prints when each one passed or
 failed.
 
 | Target | Checks |
@@ -90,10 +90,12 @@ failed.
 | `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit testbenches on both builds, small-build top-level tests |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.csv` on the small build, and the equivalence proofs of the survivors that no test can catch (`dv/mutants/README.rst`) |
+| `make formal` | every SymbiYosys task of the scoreboard, the command processor, the scratchpad arbiter and the DMA, each with a wall-clock limit (`dv/formal.mk`, properties in `doc/units/sb.rst`, `cmd.rst`, `spad.rst` and `dma.rst`) |
 
 Each of them first runs `make tools`, which fails when a tool is missing
 or when a Python package of `dv/py/requirements.txt` is missing or at
-another version. The Python checks use the virtual environment
+another version. `make formal` also fails when SymbiYosys or one of its
+solvers is missing. The Python checks use the virtual environment
 `build/venv` as `PYTHON`. `make venv` creates it from the pinned packages,
 and `.ci/run` does so before `make ci`.
 
