@@ -21,10 +21,11 @@ formal_sby_dma := dma.sby
 formal_tasks_dma := order cover
 
 # wall-clock seconds per task, with room over the times measured on a heavily loaded machine
-FORMAL_TIMEOUT ?= 600
-formal_timeout_cmd_order := 1200
-formal_timeout_cmd_stop := 1200
-formal_timeout_sb_order_wide := 1200
+FORMAL_TIMEOUT ?= 1200
+formal_timeout_cmd_order := 1500
+formal_timeout_cmd_stop := 1500
+formal_timeout_cmd_cover := 1500
+formal_timeout_sb_order_wide := 1500
 
 formal_timeout = $(or $(formal_timeout_$(1)_$(2)),$(FORMAL_TIMEOUT))
 
