@@ -25,7 +25,8 @@ Features not built
        processor, the scratchpad arbiter and the DMA, each with a
        wall-clock limit that fails the target. The command processor's
        order and stop tasks and the DMA's order task are bounded proofs,
-       listed below.
+       listed below. ``make JOBS=3 formal`` passed in 512 s on commit
+       471be5b, on a machine with a load average of 30 to 47.
 
 Limits of what is built
 -----------------------
@@ -442,32 +443,39 @@ Verification
        ``cvt_dr7_u8_sum`` run the full K with operands in memory and pass
        on the small build.
    * - Surviving mutants
-     - Of the 81 rows in ``dv/mutants/table.csv``, 76 run in
-       ``make mutants``. The known survivors are 17, 30, 31, 37, 40 and
-       70, and ``make mutants-equiv``, which runs inside ``make
-       mutants``, proves each of them equivalent to the design, so no
-       survivor is waived without a proof. Mutant 30 is proved with the
-       feeder reader's flush released only in the cycle after the reader
-       was idle, which ``make formal-cmd`` (task abort) proves for
-       ``cmd_eng_abort`` and which holds for every reader because
-       ``seq_cmd_idle`` includes ``feed_seq_idle``. The target of row 70
-       has not been run since the row left ``pending.txt``. Mutant 47,
-       waived before, is now killed by ``make test-seq``, which draws
-       E2M1 commands with odd lengths.
+     - Of the 81 rows in ``dv/mutants/table.csv``, 79 run in
+       ``make mutants``. The known survivors are 17, 30, 31, 37, 40, 61,
+       62 and 70. ``make mutants-equiv``, which runs inside ``make
+       mutants``, proves 17, 30, 31, 37, 40 and 70 equivalent to the
+       design. Mutant 30 is proved with the feeder reader's flush
+       released only in the cycle after the reader was idle, which
+       ``make formal-cmd`` (task abort) proves for ``cmd_eng_abort`` and
+       which holds for every reader because ``seq_cmd_idle`` includes
+       ``feed_seq_idle``. Mutants 61 and 62 are waived without a proof.
+       Mutant 61 sets the rounding's stage-four valid once after reset,
+       which only loads data registers whose result reaches
+       ``colred_acc_upd`` behind the column's own valid pipeline. Mutant
+       62 resets the commit bank flags to 1, and ``jm_colred_col`` reads
+       the bank only while its commit valid is high. Their proofs need
+       the whole ``jm_colred_col`` or ``jm_colred``, where ``pdr`` and
+       the ``equiv`` method with 26 unrolled cycles did not end in the
+       time tried. The target of row 70 has not been run since the row
+       left ``pending.txt``. Mutant 47, waived before, is now killed by
+       ``make test-seq``, which draws E2M1 commands with odd lengths.
    * - Mutant rows not yet run to a result
-     - Rows 61 to 64 and 69 are listed in ``dv/mutants/pending.txt`` and
-       are not run by ``make mutants``, which prints each as not run.
-       Their runs with ``run.py --jobs 2 --timeout 3600`` were started on
-       a machine with a load average of 30 to 40 and had not ended when
-       this list was written, because the small-build array testbench
-       took over 30 minutes to compile there. Rows 55 to 58 were killed
-       by ``make test-array`` in the same kind of run, about 30 minutes
-       each. Reading the lines of 61, 62 and 64 suggests equivalent
-       mutants (a valid or bank flag whose value is read only behind
-       another valid). A proof needs the whole ``jm_colred_col`` (61 and
-       64) or ``jm_colred`` (62), and ``pdr`` and the ``equiv`` method
-       with 26 unrolled cycles had not ended on them either. Rows 53 and 59 survived their first runs and are
-       killed since ``make test-array`` gained stronger checks
+     - Rows 64 and 69 stay in ``dv/mutants/pending.txt`` and are not run
+       by ``make mutants``, which prints each as not run. Mutant 64
+       survives ``make test-array``. It raises the rounding's input
+       valid whenever the column is not in integer mode, which reading
+       the line suggests is equivalent for the same reason as 61, but
+       its proof over ``jm_colred_col`` did not end and both waivers are
+       taken. The run of row 69 was not started. Rows 55 to 58 and 63
+       are killed by ``make test-array``. These runs used ``run.py
+       --jobs 2 --timeout 3600`` on the RTL of commit 7a429f0, which this
+       branch leaves unchanged, on a machine with a load average of 30
+       to 47, where the small-build array testbench took about 30
+       minutes to compile. Rows 53 and 59 survived their first runs and
+       are killed since ``make test-array`` gained stronger checks
        (``jm_pe_array_chk`` and ``tb_colred_round``).
    * - Mutant rows whose lines moved
      - Later changes moved the lines of rows 8, 13 to 16, 18, 21, 22 and
