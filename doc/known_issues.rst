@@ -447,7 +447,8 @@ Verification
        ``make mutants``. The known survivors are 17, 30, 31, 37, 40, 61,
        62 and 70. ``make mutants-equiv``, which runs inside ``make
        mutants``, proves 17, 30, 31, 37, 40 and 70 equivalent to the
-       design. Mutant 30 is proved with the feeder reader's flush
+       design, in 372 s on commit a7c1aae with a load average of 30 to
+       45. Mutant 30 is proved with the feeder reader's flush
        released only in the cycle after the reader was idle, which
        ``make formal-cmd`` (task abort) proves for ``cmd_eng_abort`` and
        which holds for every reader because ``seq_cmd_idle`` includes
