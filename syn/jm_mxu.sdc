@@ -1,9 +1,27 @@
 # ASAP7 libraries are in picoseconds, 480 MHz
 set clock_period 2080
-set input_delay [expr {0.25 * $clock_period}]
-set output_delay [expr {0.25 * $clock_period}]
+
+# every port is synchronous to clk. A partner launches no earlier than the edge and
+# needs no hold time after it, so the minimum delays are zero
+set input_delay_max [expr {0.25 * $clock_period}]
+set input_delay_min 0
+set output_delay_max [expr {0.25 * $clock_period}]
+set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-set_input_delay $input_delay -clock clk [all_inputs -no_clocks]
-set_output_delay $output_delay -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk [all_inputs -no_clocks]
+set_input_delay -min $input_delay_min -clock clk [all_inputs -no_clocks]
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+# the top releases rst_n through its own synchronizer, so the port is asynchronous there.
+# Below the top every unit sees the synchronized reset, which is timed like data
+if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
+
+# reset nets are unbuffered until placement, so recovery and removal are left out until
+# then. The layout flow rewrites this file with write_sdc after floorplan, which drops
+# the setting and times reset from placement on
+set ::sta_recovery_removal_checks_enabled 0

@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+VIOLATIONS = re.compile(r"Number of violations = (\d+)")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_corners(path):
+    if not path.is_file():
+        raise ReportError(f"missing corner report {path}")
+    paths = {}
+    fields = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] in CHECKS:
+            if len(words) == 3 and words[2] == "none":
+                paths[(words[0], words[1])] = None
+            elif len(words) == 5:
+                try:
+                    slack = float(words[2]) / 1000.0
+                except ValueError:
+                    raise ReportError(f"{path}: unparsed line {line}")
+                paths[(words[0], words[1])] = (slack, words[3], words[4])
+            else:
+                raise ReportError(f"{path}: unparsed line {line}")
+        elif words[0] in ("nets", "unrouted", "cells", "macros") and len(words) == 2:
+            fields[words[0]] = int(words[1])
+        elif words[0] == "cell_area_um2" and len(words) == 2:
+            fields[words[0]] = float(words[1])
+        elif words[0] == "die_um" and len(words) == 3:
+            fields[words[0]] = (float(words[1]), float(words[2]))
+        else:
+            raise ReportError(f"{path}: unparsed line {line}")
+    for check in CHECKS:
+        for corner in CORNERS:
+            if (check, corner) not in paths:
+                raise ReportError(f"{path}: no {check} figure at corner {corner}")
+    for key in ("nets", "unrouted", "cells", "macros", "cell_area_um2", "die_um"):
+        if key not in fields:
+            raise ReportError(f"{path}: no {key} line")
+    if fields["nets"] == 0:
+        raise ReportError(f"{path}: no signal nets")
+    return paths, fields
+
+
+def read_route_log(path):
+    if not path.is_file():
+        raise ReportError(f"missing detailed route log {path}")
+    counts = VIOLATIONS.findall(path.read_text())
+    if not counts:
+        raise ReportError(f"{path}: no violation count")
+    return int(counts[-1])
+
+
+def read_unit(root, unit):
+    done = root / f"{unit}.done"
+    if not done.is_file():
+        raise ReportError("not run")
+    commit = done.read_text().strip()
+    flow = root / "flow"
+    paths, fields = read_corners(flow / "reports/asap7/jm_mxu" / unit / "6_corners.rpt")
+    drc = read_route_log(flow / "logs/asap7/jm_mxu" / unit / "5_2_route.log")
+    return commit, paths, fields, drc
+
+
+def slack_text(path):
+    return "none" if path is None else f"{path[0]:.3f}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("--units", nargs="+", required=True)
+    args = parser.parse_args()
+
+    columns = [f"{check} {corner}" for corner in CORNERS for check in CHECKS]
+    print("pnr: ASAP7, clock 2.08 ns, worst slack in ns per corner")
+    print(f"{'unit':<18} {'commit':<14} {'cells':>7} {'macros':>6} {'area um2':>9} "
+          + " ".join(f"{name:>9}" for name in columns)
+          + f" {'unrouted':>8} {'drc':>5}  result")
+
+    failing = []
+    details = []
+    for unit in args.units:
+        try:
+            commit, paths, fields, drc = read_unit(args.dir, unit)
+        except ReportError as error:
+            print(f"{unit:<18} {str(error)}")
+            failing.append(unit)
+            continue
+        slacks = [paths[(check, corner)] for corner in CORNERS for check in CHECKS]
+        negative = [path for path in slacks if path is not None and path[0] < 0]
+        passed = not negative and fields["unrouted"] == 0 and drc == 0
+        print(f"{unit:<18} {commit:<14} {fields['cells']:>7} {fields['macros']:>6} "
+              f"{fields['cell_area_um2']:>9.0f} "
+              + " ".join(f"{slack_text(path):>9}" for path in slacks)
+              + f" {fields['unrouted']:>8} {drc:>5}  {'pass' if passed else 'fail'}")
+        if not passed:
+            failing.append(unit)
+        for name, path in zip(columns, slacks):
+            if path is not None and path[0] < 0:
+                details.append(f"  {unit} {name}: {path[1]} -> {path[2]}")
+
+    if details:
+        print("pnr: failing paths")
+        print("\n".join(details))
+    if failing:
+        print(f"pnr: no pass for {' '.join(failing)}")
+        sys.exit(1)
+    print("pnr: every unit routed and timed at both corners")
+
+
+if __name__ == "__main__":
+    main()
