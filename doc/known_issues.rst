@@ -19,7 +19,7 @@ Features not built
        drain, and at 8 passes it lowered ``gemm_fp_rate`` below its 0.98
        rows per cycle. In such a matmul without a resident A the last
        drain and store follow the last pass.
-   * - make coverage, formal, pnr, model
+   * - make coverage, formal, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
        scoreboard proofs (``make formal-sb``), the DMA completion-order
@@ -394,6 +394,42 @@ feeder and the checkers is unchanged. The copies add 2,062 flops to the
 large build and 514 to the small one. In the small build 384 of them
 hold scale bits that its columns do not read, and they remain in the top
 netlist because the columns are black boxes there.
+
+Layout
+------
+
+``make pnr`` (outside CI, see ``syn/README.rst``) lays out one unit at a
+time and passes a unit when every net is routed, the detailed router
+leaves no violation, and no setup, hold, recovery or removal slack is
+negative at the WC or the BC corner. Not every unit has been laid out.
+The units below have no result, and ``make pnr`` fails on them as not
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - State
+   * - ``sb``, ``cmd``, ``dma``, ``seq``, ``feed``, ``spad``, ``pe_col``,
+       ``colred_col_large``, ``acc_slice_large``
+     - Not run. Each is expected above 10,000 cells, and a layout of that
+       size needs the machine to itself for up to an hour, which it did
+       not have while the layouts above were made.
+   * - Post-processor (``jm_vpu``)
+     - No row in ``make pnr``. It contains the special-function unit with
+       four lanes of about 229,000 cells each, and no reduced form of the
+       post-processor (fewer lanes, or the special-function unit as a
+       separate part) has been set up in the flow.
+   * - PE column of the large build (``jm_pe_col``, 64 PEs)
+     - Not laid out at its large size, because it is about 150,000
+       cells. The small build's column of 16 PEs stands for it.
+
+The BC corner reads the FF library ``asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407``
+of the platform, whose timing groups for the ``HAxp5``, ``XOR2`` and
+``XNOR2`` cells do not match those of the SS library. OpenSTA warns about
+each such arc (STA-1111), so the BC delay of these arcs may not come
+from the FF library, and BC hold slack on a path through these cells can
+be optimistic. Which delay OpenSTA uses for them has not been checked.
 
 Verification
 ------------

@@ -156,3 +156,41 @@ The utilization figures are ACTIVE divided by CYCLES from the block's
 counters. `make synth` and `make perf` run outside CI. The large build
 has not been timed since commit 36dce41. `doc/known_issues.rst` gives
 the details and every miss.
+
+## Layout
+
+`make pnr` lays out the units one at a time with the stock OpenROAD flow
+on ASAP7, from the synthesis config and SDC in `syn/`, at 2.08 ns. A unit
+passes when every net is routed, the detailed router leaves no violation,
+and no setup or hold slack (recovery and removal included) is negative
+at the slow (WC) or the fast (BC) corner. `make pnr-<unit>` lays out one
+unit and `make pnr-report` prints the table. Units of the small build
+below 40,000 cells are laid out whole, and larger units as one of their
+repeated parts. `syn/README.rst` gives the module and parameters of each
+row. The target runs outside CI.
+
+Slack is in ns, and cells include the buffers added by the flow.
+
+| Unit | Size | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Result |
+|---|---|---|---|---|---|---|---|---|
+| Registers (`regs`) | whole | not run | | | | | | |
+| Scoreboard (`sb`) | whole | not run | | | | | | |
+| AXI master (`axi_mst`) | whole | not run | | | | | | |
+| Command processor (`cmd`) | whole | not run | | | | | | |
+| DMA (`dma`) | whole | not run | | | | | | |
+| Sequencer (`seq`) | whole | not run | | | | | | |
+| Scratchpad (`spad`) | whole, 32 `fakeram7_256x256` | not run | | | | | | |
+| Feeder (`feed`) | whole | not run | | | | | | |
+| PE array (`pe_col`) | one column of 16 | not run | | | | | | |
+| PE (`pe`) | one PE | 94ee7ef | 2,941 | 0.245 | 0.015 | 0.970 | 0.006 | pass |
+| Column reduction (`colred_col`) | one column of 16 | not run | | | | | | |
+| Accumulator (`acc_slice`) | one slice of 8, 8 `fakeregfile_128x64` | not run | | | | | | |
+| Post-processor | no reduced form | not run | | | | | | |
+| Special-function lane (`cordic_stage`) | one CORDIC stage of 73 | not run | | | | | | |
+| Reduction column, large build (`colred_col_large`) | one column of 64 | not run | | | | | | |
+| Accumulator slice, large build (`acc_slice_large`) | one slice of 32 | not run | | | | | | |
+
+The PE array, the column reduction, the accumulator and a
+special-function lane are each past 40,000 cells in the small build.
+`doc/known_issues.rst` (Layout) gives the reason for every unit without
+a result.
