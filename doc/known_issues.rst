@@ -402,19 +402,25 @@ Layout
 time and passes a unit when every net is routed, the detailed router
 leaves no violation, and no setup, hold, recovery or removal slack is
 negative at the WC or the BC corner. Not every unit has been laid out.
-The units below have no result, and ``make pnr`` fails on them as not
-run.
+The units below have no result. ``make pnr`` prints a unit of its list
+that has no report as not run, and fails.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - State
+   * - ``regs``, ``axi_mst``, ``colred_col``, ``acc_slice``
+     - Not run to the end. On the shared 8-core machine the PE and the
+       CORDIC stage took 34 and 46 minutes in the flow, most of it in the
+       detailed router. The layout of the registers (4,541 cells after
+       synthesis) was started on commit 9af71e2 and had not finished when
+       the table was written, and the other three were not started.
    * - ``sb``, ``cmd``, ``dma``, ``seq``, ``feed``, ``spad``, ``pe_col``,
        ``colred_col_large``, ``acc_slice_large``
-     - Not run. Each is expected above 10,000 cells, and a layout of that
-       size needs the machine to itself for up to an hour, which it did
-       not have while the layouts above were made.
+     - Not run. These are the larger units, from the scoreboard's 13,172
+       cells to the large accumulator slice's 32,891 in ``make synth``,
+       and each can take an hour and 9 GB in the flow.
    * - Post-processor (``jm_vpu``)
      - No row in ``make pnr``. It contains the special-function unit with
        four lanes of about 229,000 cells each, and no reduced form of the
