@@ -419,8 +419,10 @@ that has no report as not run, and fails.
    * - ``sb``, ``cmd``, ``dma``, ``seq``, ``feed``, ``spad``, ``pe_col``,
        ``colred_col_large``, ``acc_slice_large``
      - Not run. These are the larger units, from the scoreboard's 13,172
-       cells to the large accumulator slice's 32,891 in ``make synth``,
-       and each can take an hour and 9 GB in the flow.
+       cells to the large accumulator slice's 32,891 in ``make synth``.
+       The command processor, DMA, sequencer, feeder and scratchpad have
+       not been synthesized on their own, so their size, and with it
+       whether they can be laid out whole, has not been checked.
    * - Post-processor (``jm_vpu``)
      - No row in ``make pnr``. It contains the special-function unit with
        four lanes of about 229,000 cells each, and no reduced form of the
