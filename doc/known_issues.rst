@@ -414,8 +414,10 @@ that has no report as not run, and fails.
      - Not run to the end. On the shared 8-core machine the PE and the
        CORDIC stage took 34 and 46 minutes in the flow, most of it in the
        detailed router. The layout of the registers (4,541 cells after
-       synthesis) was started on commit 9af71e2 and had not finished when
-       the table was written, and the other three were not started.
+       synthesis) was started on commit 9af71e2 and stopped unfinished in
+       the first pass of the detailed router, after clock tree synthesis
+       had found no setup violation and inserted 641 hold buffers. The
+       other three were not started.
    * - ``sb``, ``cmd``, ``dma``, ``seq``, ``feed``, ``spad``, ``pe_col``,
        ``colred_col_large``, ``acc_slice_large``
      - Not run. These are the larger units, from the scoreboard's 13,172
