@@ -19,8 +19,9 @@ Features not built
        drain, and at 8 passes it lowered ``gemm_fp_rate`` below its 0.98
        rows per cycle. In such a matmul without a resident A the last
        drain and store follow the last pass.
-   * - make coverage, formal, pnr
-     - Coverage and pnr are not built. ``make formal`` is part of CI and
+   * - Layouts of most units
+     - ``make pnr`` is built, and the units without a result are listed
+       under Layout. ``make formal`` is part of CI and
        runs every SymbiYosys task of the scoreboard, the command
        processor, the scratchpad arbiter and the DMA, each with a
        wall-clock limit that fails the target. The command processor's
@@ -461,6 +462,52 @@ feeder and the checkers is unchanged. The copies add 2,062 flops to the
 large build and 514 to the small one. In the small build 384 of them
 hold scale bits that its columns do not read, and they remain in the top
 netlist because the columns are black boxes there.
+
+Layout
+------
+
+``make pnr`` (outside CI, see ``syn/README.rst``) lays out one unit at a
+time and passes a unit when every net is routed, the detailed router
+leaves no violation, and no setup, hold, recovery or removal slack is
+negative at the WC or the BC corner. Not every unit has been laid out.
+The units below have no result. ``make pnr`` prints a unit of its list
+that has no report as not run, and fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - State
+   * - ``regs``, ``axi_mst``, ``colred_col``, ``acc_slice``
+     - Not run to the end. On the shared 8-core machine the PE and the
+       CORDIC stage took 34 and 46 minutes in the flow, most of it in the
+       detailed router. The layout of the registers (4,541 cells after
+       synthesis) was started on commit 9af71e2 and stopped unfinished in
+       the first pass of the detailed router, after clock tree synthesis
+       had found no setup violation and inserted 641 hold buffers. The
+       other three were not started.
+   * - ``sb``, ``cmd``, ``dma``, ``seq``, ``feed``, ``spad``, ``pe_col``,
+       ``colred_col_large``, ``acc_slice_large``
+     - Not run. These are the larger units, from the scoreboard's 13,172
+       cells to the large accumulator slice's 32,891 in ``make synth``.
+       The command processor, DMA, sequencer, feeder and scratchpad have
+       not been synthesized on their own, so their size, and with it
+       whether they can be laid out whole, has not been checked.
+   * - Post-processor (``jm_vpu``)
+     - No row in ``make pnr``. It contains the special-function unit with
+       four lanes of about 229,000 cells each, and no reduced form of the
+       post-processor (fewer lanes, or the special-function unit as a
+       separate part) has been set up in the flow.
+   * - PE column of the large build (``jm_pe_col``, 64 PEs)
+     - Not laid out at its large size, because it is about 150,000
+       cells. The small build's column of 16 PEs stands for it.
+
+The BC corner reads the FF library ``asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407``
+of the platform, whose timing groups for the ``HAxp5``, ``XOR2`` and
+``XNOR2`` cells do not match those of the SS library. OpenSTA warns about
+each such arc (STA-1111), so the BC delay of these arcs may not come
+from the FF library, and BC hold slack on a path through these cells can
+be optimistic. Which delay OpenSTA uses for them has not been checked.
 
 Verification
 ------------

@@ -152,9 +152,48 @@ packages.
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | missed, -0.142 ns at commit 6c90cf9 with the feeder walker of 2b6ed60. The walker request queue of dbb216e, which takes the scratchpad grant off that path, has not been timed. | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. At 9e084a5 synthesis stopped at the flow's memory guard, which dbb216e raises. | `make synth` |
+| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The PE and the CORDIC stage pass, and the other units have no result yet (see Layout below). | `make pnr` |
 | `.ci/run` on a fresh clone, 8 cores | 10 minutes | missed, 1,206 s at commit 1423c03 (lint 119 s, elab 620 s, mutants 1,108 s, test 1,205 s), with a synthesis run on the same machine | `.ci/run` |
 
 The utilization figures are ACTIVE divided by CYCLES from the block's
 counters. `make synth` and `make perf` run outside CI. The large build
 has not been timed since commit 36dce41. `doc/known_issues.rst` gives
 the details and every miss.
+
+## Layout
+
+`make pnr` lays out the units one at a time with the stock OpenROAD flow
+on ASAP7, from the synthesis config and SDC in `syn/`, at 2.08 ns. A unit
+passes when every net is routed, the detailed router leaves no violation,
+and no setup or hold slack (recovery and removal included) is negative
+at the slow (WC) or the fast (BC) corner. `make pnr-<unit>` lays out one
+unit and `make pnr-report` prints the table. Units of the small build
+below 40,000 cells are laid out whole, and larger units as one of their
+repeated parts. `syn/README.rst` gives the module and parameters of each
+row. The target runs outside CI.
+
+Slack is in ns, and cells include the buffers added by the flow.
+
+| Unit | Size | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Result |
+|---|---|---|---|---|---|---|---|---|
+| Registers (`regs`) | whole | not run | | | | | | |
+| Scoreboard (`sb`) | whole | not run | | | | | | |
+| AXI master (`axi_mst`) | whole | not run | | | | | | |
+| Command processor (`cmd`) | whole | not run | | | | | | |
+| DMA (`dma`) | whole | not run | | | | | | |
+| Sequencer (`seq`) | whole | not run | | | | | | |
+| Scratchpad (`spad`) | whole, 32 `fakeram7_256x256` | not run | | | | | | |
+| Feeder (`feed`) | whole | not run | | | | | | |
+| PE array (`pe_col`) | one column of 16 | not run | | | | | | |
+| PE (`pe`) | one PE | 94ee7ef | 2,941 | 0.245 | 0.015 | 0.970 | 0.006 | pass |
+| Column reduction (`colred_col`) | one column of 16 | not run | | | | | | |
+| Accumulator (`acc_slice`) | one slice of 8, 8 `fakeregfile_128x64` | not run | | | | | | |
+| Post-processor | no reduced form | not run | | | | | | |
+| Special-function lane (`cordic_stage`) | one CORDIC stage of 73 | 9af71e2 | 3,691 | 0.272 | 0.021 | 0.956 | 0.001 | pass |
+| Reduction column, large build (`colred_col_large`) | one column of 64 | not run | | | | | | |
+| Accumulator slice, large build (`acc_slice_large`) | one slice of 32 | not run | | | | | | |
+
+The PE array, the column reduction, the accumulator and a
+special-function lane are each past 40,000 cells in the small build.
+`doc/known_issues.rst` (Layout) gives the reason for every unit without
+a result.
