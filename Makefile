@@ -5,6 +5,7 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := help
 
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 YOSYS ?= yosys
 JOBS ?= $(shell nproc)
@@ -56,7 +57,7 @@ export PYTHON OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 .PHONY: help lint elab test clean tools venv ci mutants
 
 help:
-	@echo "targets: ci lint elab test mutants test-<unit> formal-<unit> test-top test-top-long venv synth clean"
+	@echo "targets: ci lint elab test coverage mutants test-<unit> formal-<unit> test-top test-top-long coverage-large venv synth clean"
 
 # tools and pinned python packages must be present; a missing one fails the target
 define PY_PIN_CHECK
@@ -83,7 +84,7 @@ endef
 export PY_PIN_CHECK
 
 tools: $(PYTHON_DEPS)
-	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) $(PYTHON) g++; do \
+	@for tool in $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(YOSYS) $(PYTHON) g++; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@$(PYTHON) -c "$$PY_PIN_CHECK" $(PY_REQUIREMENTS)
@@ -98,6 +99,7 @@ $(VENV_STAMP): $(PY_REQUIREMENTS)
 	  $(VENV)/bin/python -m pip install --quiet --disable-pip-version-check -r $< && \
 	  cp $< $@; }'
 
+include dv/tests/coverage.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tests/top.mk
 -include dv/tests/perf.mk
@@ -188,16 +190,35 @@ mutants-equiv: tools
 # prerequisite until all other startable targets have started. Each target then runs in a make
 # of its own that shares the job slots, so its finish time is printed as soon as it ends.
 CI_START := $(shell date +%s)
-CI_TARGETS := lint elab test mutants
+CI_FORMAL ?=
+CI_TARGETS := lint elab test mutants $(CI_FORMAL)
+CI_ELAPSED = $$(( $$(date +%s) - $(CI_START) ))
 
 .PHONY: $(addprefix ci-,$(CI_TARGETS))
 
 ci: tools .WAIT $(addprefix ci-,$(CI_TARGETS))
 
-$(addprefix ci-,$(CI_TARGETS)): ci-%:
+$(addprefix ci-,$(filter-out test,$(CI_TARGETS))): ci-%:
 	@$(MAKE) --no-print-directory $* || \
-	  { echo "ci: $* failed after $$(( $$(date +%s) - $(CI_START) )) s"; exit 1; }
-	@echo "ci: $* passed after $$(( $$(date +%s) - $(CI_START) )) s"
+	  { echo "ci: $* failed after $(CI_ELAPSED) s"; exit 1; }
+	@echo "ci: $* passed after $(CI_ELAPSED) s"
+
+# Coverage reads the data that the test runs write, so it follows test in the same job. It runs
+# after a failed test too, so that its result is always printed.
+ci-test:
+	@$(MAKE) --no-print-directory coverage-clean
+	@status=0; \
+	if $(MAKE) --no-print-directory test; then \
+	  echo "ci: test passed after $(CI_ELAPSED) s"; \
+	else \
+	  echo "ci: test failed after $(CI_ELAPSED) s"; status=1; \
+	fi; \
+	if $(MAKE) --no-print-directory coverage-report; then \
+	  echo "ci: coverage passed after $(CI_ELAPSED) s"; \
+	else \
+	  echo "ci: coverage failed after $(CI_ELAPSED) s"; status=1; \
+	fi; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -19,7 +19,7 @@ Features not built
        drain, and at 8 passes it lowered ``gemm_fp_rate`` below its 0.98
        rows per cycle. In such a matmul without a resident A the last
        drain and store follow the last pass.
-   * - make coverage, formal, pnr, model
+   * - make formal, pnr, model
      - Not built. The scratchpad arbiter's wait bound has a SymbiYosys
        proof (``make formal-spad``) that is outside CI, and so are the
        scoreboard proofs (``make formal-sb``), the DMA completion-order

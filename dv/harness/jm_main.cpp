@@ -24,6 +24,7 @@ int main(int argc, char** argv) {
     else if (arg == "--out" && i + 1 < argc) options.out_dir = argv[++i];
     else if (arg == "--long") options.long_run = true;
     else if (arg == "--continue-on-assert") options.continue_on_assert = true;
+    else if (arg == "--coverage" && i + 1 < argc) options.coverage_file = argv[++i];
   }
 
   const char* build_name = JM_BUILD == 0 ? "large" : "small";

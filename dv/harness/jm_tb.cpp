@@ -6,6 +6,9 @@
 
 #include "Vjm_mxu_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace jm {
 
@@ -53,7 +56,12 @@ Tb::Tb(int build, uint64_t test_seed, const std::string& test_name, const TestOp
   }
 }
 
-Tb::~Tb() { top_->final(); }
+Tb::~Tb() {
+  top_->final();
+#if VM_COVERAGE
+  if (!options.coverage_file.empty()) context_->coveragep()->write(options.coverage_file);
+#endif
+}
 
 void Tb::note(const std::string& text) { std::printf("[%s] %s\n", name.c_str(), text.c_str()); }
 

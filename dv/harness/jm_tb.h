@@ -25,6 +25,7 @@ struct TestOptions {
   bool long_run = false;
   std::string out_dir = ".";
   bool continue_on_assert = false;
+  std::string coverage_file;
 };
 
 class Tb {

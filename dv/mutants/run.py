@@ -41,7 +41,7 @@ BUILD_ERROR = re.compile(r"^%Error(-[A-Z0-9]+)?: \S+:\d+:\d+:|: error: |Error \d
 def run(tree, target, timeout, log):
     with log.open("w") as handle:
         try:
-            result = subprocess.run(["make", "-C", str(tree), "BUILDS=small", target], stdout=handle,
+            result = subprocess.run(["make", "-C", str(tree), "BUILDS=small", "COVERAGE=off", target], stdout=handle,
                                     stderr=subprocess.STDOUT, timeout=timeout)
         except subprocess.TimeoutExpired:
             return "time-out (not a kill)"

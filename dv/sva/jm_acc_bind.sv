@@ -40,5 +40,12 @@ bind jm_acc_slice jm_acc_slice_chk #(
     .s0_valid             (ctrl_s0.valid),
     .s0_half              (ctrl_s0.half),
     .wr_valid             (ctrl_wr.valid),
-    .adder_out_valid      (adder_out_valid)
+    .adder_out_valid      (adder_out_valid),
+    .s0_row               (ctrl_s0.row),
+    .s0_first             (ctrl_s0.first),
+    .s1_valid             (ctrl_s1.valid),
+    .s1_first             (ctrl_s1.first),
+    .match_wr_s1          (match_wr_s1),
+    .match_h1_s1          (match_h1_s1),
+    .match_late_s1        (match_late_s1)
 );

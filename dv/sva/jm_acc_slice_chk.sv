@@ -13,8 +13,32 @@ module jm_acc_slice_chk
     input logic s0_valid,
     input logic s0_half,
     input logic wr_valid,
-    input logic [1:0][CHAIN-1:0] adder_out_valid
+    input logic [1:0][CHAIN-1:0] adder_out_valid,
+    input logic [ACC_ROW_W-1:0] s0_row,
+    input logic s0_first,
+    input logic s1_valid,
+    input logic s1_first,
+    input logic match_wr_s1,
+    input logic match_h1_s1,
+    input logic match_late_s1
 );
+
+  // each forwarding source taken, and one row updated in consecutive cycles
+  c_forward_write :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_valid && !s1_first && match_wr_s1);
+  c_forward_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && !s1_first && !match_wr_s1 && match_h1_s1);
+  c_forward_late :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_valid && !s1_first && match_late_s1);
+  c_same_row_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) s0_valid && !s0_first && $past(
+      s0_valid
+  ) && s0_row == $past(
+      s0_row
+  ) && s0_half == $past(
+      s0_half
+  ));
 
   // both columns of a pair carry the same array row one cycle apart
   assert property (@(posedge clk) disable iff (!rst_n) colred_slice_odd_upd.valid == $past(

@@ -148,6 +148,10 @@ module jm_axi_mst_chk
     end
   end
 
+  c_reads_writes_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reads_outstanding == int'(AXI_MAX_READS) && writes_outstanding == int'(AXI_MAX_WRITES));
+
   assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= int'(AXI_MAX_READS))
   else $error("%0d reads outstanding", reads_outstanding);
   assert property (@(posedge clk) disable iff (!rst_n) writes_outstanding <= int'(AXI_MAX_WRITES))

@@ -50,7 +50,13 @@ module jm_cmd_chk
     input logic                            record_error,
     input logic                 [SLOT_W-1:0] sweep_end,
     input logic                            cmd_stop,
-    input logic               [CMD_ID_W-1:0] cmd_stop_id
+    input logic               [CMD_ID_W-1:0] cmd_stop_id,
+
+    input logic       fetch_beat,
+    input logic [1:0] fetch_resp,
+    input logic       write_rsp_valid,
+    input logic [1:0] write_rsp_resp,
+    input logic       signal_busy
 );
 
   localparam int unsigned IDS = jm_cmd_pkg::RETIRE_DEPTH;
@@ -276,6 +282,105 @@ module jm_cmd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_finish && !record_error |-> cmd_regs_status.head == sweep_end)
   else $error("sweep ended at slot %0d before slot %0d", cmd_regs_status.head, sweep_end);
+
+  // error responses by requester
+  typedef enum logic [2:0] {
+    REQ_FETCH,
+    REQ_LOAD,
+    REQ_STORE,
+    REQ_RECORD,
+    REQ_SIGNAL,
+    REQ_PREFETCH,
+    REQ_C_STORE
+  } requester_e;
+
+  covergroup cg_error with function sample (requester_e requester, logic decerr);
+    cp_requester: coverpoint requester {
+      bins fetch = {REQ_FETCH};
+      bins load = {REQ_LOAD};
+      bins store = {REQ_STORE};
+      bins record = {REQ_RECORD};
+      bins signal = {REQ_SIGNAL};
+      bins prefetch = {REQ_PREFETCH};
+      bins c_store = {REQ_C_STORE};
+    }
+    cp_response: coverpoint decerr {bins slverr = {0}; bins decerr = {1};}
+    x_requester_response: cross cp_requester, cp_response;
+  endgroup
+
+  cg_error error_cover = new;
+
+  function automatic logic axi_error(logic [1:0] resp);
+    return resp == AXI_RESP_SLVERR || resp == AXI_RESP_DECERR;
+  endfunction
+
+  function automatic logic write_cause(jm_cause_e cause);
+    return cause == CAUSE_WRITE_SLVERR || cause == CAUSE_WRITE_DECERR;
+  endfunction
+
+  function automatic logic read_cause(jm_cause_e cause);
+    return cause == CAUSE_READ_SLVERR || cause == CAUSE_READ_DECERR;
+  endfunction
+
+  // the done of a load or store comes from the DMA, that of a matmul from the sequencer
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fetch_beat && axi_error(fetch_resp)) error_cover.sample(REQ_FETCH, fetch_resp[0]);
+      if (write_rsp_valid && axi_error(write_rsp_resp)) begin
+        if (signal_busy) error_cover.sample(REQ_SIGNAL, write_rsp_resp[0]);
+        else if (record_count != '0) error_cover.sample(REQ_RECORD, write_rsp_resp[0]);
+      end
+      if (dma_cmd_done_valid && dma_cmd_done.error) begin
+        if (read_cause(dma_cmd_done.cause)) error_cover.sample(REQ_LOAD, dma_cmd_done.cause[0]);
+        if (write_cause(dma_cmd_done.cause)) error_cover.sample(REQ_STORE, dma_cmd_done.cause[0]);
+      end
+      if (seq_cmd_done_valid && seq_cmd_done.error) begin
+        if (read_cause(seq_cmd_done.cause)) error_cover.sample(REQ_PREFETCH, seq_cmd_done.cause[0]);
+        if (write_cause(seq_cmd_done.cause)) error_cover.sample(REQ_C_STORE, seq_cmd_done.cause[0]);
+      end
+    end
+  end
+
+  // matmul format pairs and output conversions of matmuls and post-processes
+  covergroup cg_formats with function sample (jm_in_fmt_e a_fmt, jm_in_fmt_e b_fmt);
+    cp_pair: coverpoint {a_fmt, b_fmt} {
+      bins int8_int8 = {{FMT_INT8, FMT_INT8}};
+      bins int8_uint8 = {{FMT_INT8, FMT_UINT8}};
+      bins uint8_int8 = {{FMT_UINT8, FMT_INT8}};
+      bins uint8_uint8 = {{FMT_UINT8, FMT_UINT8}};
+      bins e4m3_e4m3 = {{FMT_E4M3, FMT_E4M3}};
+      bins e4m3_e5m2 = {{FMT_E4M3, FMT_E5M2}};
+      bins e5m2_e4m3 = {{FMT_E5M2, FMT_E4M3}};
+      bins e5m2_e5m2 = {{FMT_E5M2, FMT_E5M2}};
+      bins e2m1_e2m1 = {{FMT_E2M1, FMT_E2M1}};
+    }
+  endgroup
+
+  covergroup cg_output with function sample (jm_out_fmt_e out_fmt, logic ovf_nan);
+    cp_format: coverpoint out_fmt {
+      bins int32 = {OUT_INT32};
+      bins fp32 = {OUT_FP32};
+      bins bf16 = {OUT_BF16};
+      bins e4m3 = {OUT_E4M3};
+      bins e5m2 = {OUT_E5M2};
+      bins int8 = {OUT_INT8};
+    }
+    cp_overflow: coverpoint ovf_nan {bins saturate = {0}; bins nan = {1};}
+    x_format_overflow: cross cp_format, cp_overflow;
+  endgroup
+
+  cg_formats format_cover = new;
+  cg_output output_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_seq_mm_valid && cmd_seq_mm_ready) begin
+      format_cover.sample(cmd_seq_mm.a_fmt, cmd_seq_mm.b_fmt);
+      output_cover.sample(cmd_seq_mm.out.out_fmt, cmd_seq_mm.out.ovf_nan);
+    end
+    if (rst_n && cmd_vpu_pp_valid && cmd_vpu_pp_ready) begin
+      output_cover.sample(cmd_vpu_pp.out_fmt, cmd_vpu_pp.ovf_nan);
+    end
+  end
 
   // head write only while disabled and idle
   assert property (@(posedge clk) disable iff (!rst_n) regs_cmd_ctrl.head_we |-> !$past(

@@ -99,5 +99,10 @@ bind jm_cmd jm_cmd_chk u_cmd_chk (
     .record_error      (ctl.rec_error),
     .sweep_end         (ctl.sweep_end),
     .cmd_stop          (ctl.stop),
-    .cmd_stop_id       (ctl.stop_id)
+    .cmd_stop_id       (ctl.stop_id),
+    .fetch_beat        (axi_cmd_r_valid && axi_cmd_r_ready),
+    .fetch_resp        (axi_cmd_r.resp),
+    .write_rsp_valid   (wr_rsp_valid),
+    .write_rsp_resp    (wr_rsp_resp),
+    .signal_busy       (sig_busy_q)
 );

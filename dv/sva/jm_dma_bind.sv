@@ -8,6 +8,7 @@ bind jm_dma jm_dma_chk #(
     .cmd_dma_desc_valid(cmd_dma_desc_valid),
     .cmd_dma_desc_ready(cmd_dma_desc_ready),
     .cmd_dma_desc_job  (cmd_dma_desc.job),
+    .cmd_dma_desc      (cmd_dma_desc),
     .seq_dma_desc_valid(seq_dma_desc_valid),
     .seq_dma_desc_ready(seq_dma_desc_ready),
     .seq_dma_desc_job  (seq_dma_desc.job),

@@ -11,6 +11,7 @@ module jm_dma_chk
     input logic cmd_dma_desc_valid,
     input logic cmd_dma_desc_ready,
     input jm_job_t cmd_dma_desc_job,
+    input jm_dma_desc_t cmd_dma_desc,
     input logic seq_dma_desc_valid,
     input logic seq_dma_desc_ready,
     input jm_job_t seq_dma_desc_job,
@@ -108,6 +109,36 @@ module jm_dma_chk
   end
 
   assign w_expected_len = aw_len_q[len_rd_q];
+
+  // abort with traffic in both directions
+  c_abort_reads_writes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_eng_abort && reads_q != '0 && writes_q != '0);
+
+  // Descriptors of one, two and three dimensions whose start, row length and strides all miss
+  // the bus width, so that every row starts and ends inside a beat.
+  logic [1:0] desc_dims;
+  logic desc_unaligned;
+
+  assign desc_dims = (cmd_dma_desc.count2 > 16'd1) ? 2'd3 : (cmd_dma_desc.count1 > 16'd1) ? 2'd2 : 2'd1;
+  assign desc_unaligned = (cmd_dma_desc.mem_addr[BUS_SIZE-1:0] != '0) &&
+      (cmd_dma_desc.row_bytes[BUS_SIZE-1:0] != '0) &&
+      (desc_dims < 2'd2 || cmd_dma_desc.mem_stride1[BUS_SIZE-1:0] != '0) &&
+      (desc_dims < 2'd3 || cmd_dma_desc.mem_stride2[BUS_SIZE-1:0] != '0);
+
+  covergroup cg_dma_unaligned with function sample (logic [1:0] dims, logic store);
+    cp_dims: coverpoint dims {bins one = {1}; bins two = {2}; bins three = {3};}
+    cp_direction: coverpoint store {bins load = {0}; bins store = {1};}
+    x_dims_direction: cross cp_dims, cp_direction;
+  endgroup
+
+  cg_dma_unaligned dma_unaligned = new;
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_dma_desc_valid && cmd_dma_desc_ready && desc_unaligned) begin
+      dma_unaligned.sample(desc_dims, cmd_dma_desc.store);
+    end
+  end
 
   // burst shape
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -28,5 +28,6 @@ bind jm_sb jm_sb_chk #(
     .s0_used               (s0_q.used),
     .s0_oldest             (s0_oldest),
     .s0_take               (s0_take),
-    .free_any              (free_count != '0)
+    .free_any              (free_count != '0),
+    .free_last             (free_count == COUNT_W'(1))
 );

@@ -34,7 +34,8 @@ module jm_sb_chk #(
     input logic s0_used,
     input logic s0_oldest,
     input logic s0_take,
-    input logic free_any
+    input logic free_any,
+    input logic free_last
 );
 
   // grant latency from the last accepted range or the last release
@@ -137,5 +138,18 @@ module jm_sb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (s0_valid && s0_used && s0_oldest && free_any) |-> s0_take)
   else $error("oldest command kept out of a free entry");
+
+  // hazards holding a registered command
+  c_blocked_raw :
+  cover property (@(posedge clk) disable iff (!rst_n) (complete & raw) != '0);
+  c_blocked_war :
+  cover property (@(posedge clk) disable iff (!rst_n) (complete & war) != '0);
+  c_blocked_waw :
+  cover property (@(posedge clk) disable iff (!rst_n) (complete & waw) != '0);
+
+  // the last free entry is always a reserved one, so only the oldest command can fill the table
+  c_full_oldest_reserved :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s0_valid && s0_used && s0_oldest && s0_take && free_last);
 
 endmodule

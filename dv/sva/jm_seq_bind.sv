@@ -20,5 +20,9 @@ bind jm_seq jm_seq_dma_chk u_seq_dma_chk (
     .store_push        (tile_push && tile_track.c_mem),
     .store_room        (store_room),
     .group_consume     (group_consume),
-    .landed            (landed)
+    .landed            (landed),
+    .group_next        (u_group.state_q == u_group.GROUP_NEXT),
+    .group_want        (u_group.staged && u_group.group_ready && !u_group.stop && !u_group.abort),
+    .group_credit_fire (u_group.credit_fire),
+    .walk_take_c_mem   (u_walk.state_q == u_walk.WALK_TAKE && u_walk.cmd.c_mem)
 );

@@ -24,8 +24,18 @@ module jm_seq_dma_chk
     input logic       store_push,
     input logic       store_room,
     input logic       group_consume,
-    input logic       landed
+    input logic       landed,
+    input logic       group_next,
+    input logic       group_want,
+    input logic       group_credit_fire,
+    input logic       walk_take_c_mem
 );
+
+  // a group held for an A or B staging buffer, and a tile held for a C buffer
+  c_credit_stall_operand :
+  cover property (@(posedge clk) disable iff (!rst_n) group_next && group_want && !group_credit_fire);
+  c_credit_stall_c :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_take_c_mem && c_credit_q == '0);
 
   // descriptor holds until taken
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -53,4 +53,56 @@ module jm_sfu_chk
     else $error("lane %0d: NaN argument without the canonical NaN", lane);
   end
 
+  // every function on every special argument class, in any lane
+  typedef enum logic [2:0] {
+    ARG_NORMAL,
+    ARG_NAN,
+    ARG_POS_INF,
+    ARG_NEG_INF,
+    ARG_POS_ZERO,
+    ARG_NEG_ZERO,
+    ARG_SUBNORMAL
+  } arg_class_e;
+
+  function automatic arg_class_e arg_class(logic [31:0] arg);
+    if (arg[30:23] == 8'hFF) begin
+      return (arg[22:0] != '0) ? ARG_NAN : arg[31] ? ARG_NEG_INF : ARG_POS_INF;
+    end
+    if (arg[30:23] == 8'h00) begin
+      return (arg[22:0] != '0) ? ARG_SUBNORMAL : arg[31] ? ARG_NEG_ZERO : ARG_POS_ZERO;
+    end
+    return ARG_NORMAL;
+  endfunction
+
+  covergroup cg_special with function sample (jm_sfu_fn_e fn, arg_class_e value);
+    cp_function: coverpoint fn {
+      bins exp = {SFU_EXP};
+      bins tanh = {SFU_TANH};
+      bins sigmoid = {SFU_SIGMOID};
+      bins gelu = {SFU_GELU};
+      bins silu = {SFU_SILU};
+      bins recip = {SFU_RECIP};
+      bins rsqrt = {SFU_RSQRT};
+    }
+    cp_class: coverpoint value {
+      bins nan = {ARG_NAN};
+      bins pos_inf = {ARG_POS_INF};
+      bins neg_inf = {ARG_NEG_INF};
+      bins pos_zero = {ARG_POS_ZERO};
+      bins neg_zero = {ARG_NEG_ZERO};
+      bins subnormal = {ARG_SUBNORMAL};
+    }
+    x_function_class: cross cp_function, cp_class;
+  endgroup
+
+  cg_special special_cover = new;
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rst_n && vpu_sfu_valid_s0[lane] && arg_class(vpu_sfu_arg_s0[lane]) != ARG_NORMAL) begin
+        special_cover.sample(vpu_sfu_fn_s0[lane], arg_class(vpu_sfu_arg_s0[lane]));
+      end
+    end
+  end
+
 endmodule

@@ -50,4 +50,43 @@ module jm_spad_arb_chk
       (!busy && (urgent_request == '0) && (feed_request != '0)) |-> (arb_port_grant == first_feed))
   else $error("spad feeder order broken: feeder %b grant %b", feed_request, arb_port_grant);
 
+  // two ports asking for this bank in one cycle, every pair
+  covergroup cg_conflict with function sample (int unsigned pair);
+    cp_pair: coverpoint pair {
+      bins dma_wr_dma_rd = {1};
+      bins dma_wr_feed_act = {2};
+      bins dma_wr_feed_wt = {3};
+      bins dma_wr_feed_scale = {4};
+      bins dma_wr_pp_rd = {5};
+      bins dma_wr_pp_wr = {6};
+      bins dma_rd_feed_act = {10};
+      bins dma_rd_feed_wt = {11};
+      bins dma_rd_feed_scale = {12};
+      bins dma_rd_pp_rd = {13};
+      bins dma_rd_pp_wr = {14};
+      bins feed_act_feed_wt = {19};
+      bins feed_act_feed_scale = {20};
+      bins feed_act_pp_rd = {21};
+      bins feed_act_pp_wr = {22};
+      bins feed_wt_feed_scale = {28};
+      bins feed_wt_pp_rd = {29};
+      bins feed_wt_pp_wr = {30};
+      bins feed_scale_pp_rd = {37};
+      bins feed_scale_pp_wr = {38};
+      bins pp_rd_pp_wr = {46};
+    }
+  endgroup
+
+  cg_conflict conflict_cover = new;
+
+  always @(posedge clk) begin
+    for (int first = 0; first < PORTS; first++) begin
+      for (int second = first + 1; second < PORTS; second++) begin
+        if (rst_n && port_arb_request[first] && port_arb_request[second]) begin
+          conflict_cover.sample(first * 8 + second);
+        end
+      end
+    end
+  end
+
 endmodule

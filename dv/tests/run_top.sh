@@ -18,9 +18,10 @@ run_test() {
   local known=$1 test=$2 seed=$3
   shift 3
   local log=$folder/logs/$test.log
-  mkdir -p "$folder/logs" "$folder/results" "$dumps"
+  mkdir -p "$folder/logs" "$folder/results" "$folder/coverage" "$dumps"
 
-  timeout "$limit" "$folder/jm_top_tb" --test "$test" --seed "$seed" --out "$dumps" "$@" > "$log" 2>&1
+  timeout "$limit" "$folder/jm_top_tb" --test "$test" --seed "$seed" --out "$dumps" \
+    --coverage "$folder/coverage/$test.dat" "$@" > "$log" 2>&1
   local code=$?
   local line
   line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)

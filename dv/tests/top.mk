@@ -15,6 +15,11 @@ TOP_KNOWN := dv/tests/known_failures.txt
 TOP_VFLAGS_large := --hierarchical dv/tests/top.vlt -fno-dfg --build-jobs 4 --output-groups 0
 TOP_VFLAGS_small := -fno-dfg --build-jobs 4 --output-groups 0
 
+# the large top is instrumented only for make coverage-large
+TOP_SIM_FLAGS_small = $(VERILATOR_SIM_FLAGS)
+TOP_SIM_FLAGS_large = $(if $(filter on,$(COVERAGE_LARGE_TOP)),$(VERILATOR_SIM_FLAGS),\
+	$(filter-out $(COVERAGE_VFLAGS),$(VERILATOR_SIM_FLAGS)))
+
 .PHONY: test-top test-top-large test-top-long top-model-selftest top-force
 
 # verilator decides itself what to rebuild
@@ -23,7 +28,7 @@ top-force:
 $(BUILD_DIR)/top-%/jm_top_tb: $(TOP_HARNESS_DEPS) top-force
 	@mkdir -p $(BUILD_DIR)/top-$*
 	@echo "top $*: build"
-	@$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal $(TOP_VFLAGS_$*) \
+	@$(VERILATOR) --cc --exe --build $(TOP_SIM_FLAGS_$*) -Wno-fatal $(TOP_VFLAGS_$*) \
 	  -f $(RTL_F) -f $(MODELS_F) -f $(TOP_SVA_F) --top-module $(TOP) -GBUILD=$(build_value_$*) \
 	  --Mdir $(BUILD_DIR)/top-$* -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_$*) \
 	  $(TOP_HARNESS_SRCS) > $(BUILD_DIR)/top-$*/build.log 2>&1 || \
@@ -48,8 +53,9 @@ define top_build_rules
 .PHONY: top-prepare-$(1) test-top-$(1)-summary $(foreach test,$(call top_tests,$(1)),top-$(1)-$(test))
 
 top-prepare-$(1):
-	@rm -rf $(BUILD_DIR)/top-$(1)/dumps $(BUILD_DIR)/top-$(1)/results
-	@mkdir -p $(BUILD_DIR)/top-$(1)/dumps $(BUILD_DIR)/top-$(1)/results $(BUILD_DIR)/top-$(1)/logs
+	@rm -rf $(BUILD_DIR)/top-$(1)/dumps $(BUILD_DIR)/top-$(1)/results $(BUILD_DIR)/top-$(1)/coverage
+	@mkdir -p $(BUILD_DIR)/top-$(1)/dumps $(BUILD_DIR)/top-$(1)/results $(BUILD_DIR)/top-$(1)/logs \
+	  $(BUILD_DIR)/top-$(1)/coverage
 
 $(foreach test,$(call top_tests,$(1)),top-$(1)-$(test)): top-$(1)-%: $(BUILD_DIR)/top-$(1)/jm_top_tb top-prepare-$(1)
 	@$(TOP_RUN) test $(1) $(BUILD_DIR)/top-$(1) $(TOP_KNOWN) $$* $$(call top_seed,$(1),$$*) $(TOP_MODE)

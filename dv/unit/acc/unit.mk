@@ -12,6 +12,8 @@ ACC_UNIT_DEPS := $(wildcard rtl/acc/* rtl/sfu/* rtl/vpu/* dv/sva/jm_acc* dv/sva/
 	rtl/common/jm_valid_pipe.sv rtl/common/jm_fp32_add.sv
 ACC_SEEDS_large := 1 2
 ACC_SEEDS_small := 1 2 3 4
+COVERAGE_FILES += $(BUILD_DIR)/unit-acc-fp32/run.dat \
+	$(foreach build,$(BUILDS),$(foreach seed,$(ACC_SEEDS_$(build)),$(BUILD_DIR)/unit-acc-$(build)/seed$(seed).dat))
 
 $(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add: rtl/common/jm_lzc.sv rtl/common/jm_valid_pipe.sv \
 		rtl/common/jm_fp32_add.sv $(ACC_UNIT_DIR)/tb_fp32_add.sv \
@@ -33,12 +35,14 @@ $(BUILD_DIR)/unit-acc-large/Vtb_acc $(BUILD_DIR)/unit-acc-small/Vtb_acc: \
 .PHONY: test-acc
 test-acc: $(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-acc-$(build)/Vtb_acc)
 	@status=0; \
-	$(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add > $(BUILD_DIR)/unit-acc-fp32/run.log 2>&1 || status=1; \
+	$(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add +verilator+coverage+file+$(BUILD_DIR)/unit-acc-fp32/run.dat \
+	  > $(BUILD_DIR)/unit-acc-fp32/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-acc-fp32/run.log | head -n 30; \
 	$(foreach build,$(BUILDS), \
 	  for seed in $(ACC_SEEDS_$(build)); do \
 	    echo "test-acc $(build): seed $$seed"; \
 	    $(BUILD_DIR)/unit-acc-$(build)/Vtb_acc +seed=$$seed \
+	      +verilator+coverage+file+$(BUILD_DIR)/unit-acc-$(build)/seed$$seed.dat \
 	      > $(BUILD_DIR)/unit-acc-$(build)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-acc-$(build)/seed$$seed.log \
 	      | head -n 30; \

@@ -17,6 +17,8 @@ ARRAY_SRC := rtl/jm_pkg.sv -f rtl/array/array.f -f rtl/colred/colred.f -f dv/sva
 ARRAY_VFLAGS_large := -fno-dfg --build-jobs 4 --output-groups 0
 ARRAY_VFLAGS_small :=
 ARRAY_BUILDS ?= small
+COVERAGE_FILES += $(foreach build,$(ARRAY_BUILDS),\
+	$(foreach seed,$(ARRAY_SEEDS_$(build)),$(BUILD_DIR)/unit-array-$(build)/seed$(seed).dat))
 
 test-array: $(foreach build,$(ARRAY_BUILDS),test-array-$(build)) test-array-round
 
@@ -31,6 +33,7 @@ test-array-large test-array-small: test-array-%:
 	for seed in $(ARRAY_SEEDS_$*); do \
 	  echo "test-array $*: seed $$seed, $(ARRAY_ROWS_$*) rows"; \
 	  $(BUILD_DIR)/unit-array-$*/Vtb_array +verilator+seed+$$seed +rows=$(ARRAY_ROWS_$*) \
+	    +verilator+coverage+file+$(BUILD_DIR)/unit-array-$*/seed$$seed.dat \
 	    > $(BUILD_DIR)/unit-array-$*/seed$$seed.log 2>&1 || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|  |%Error|\[)" $(BUILD_DIR)/unit-array-$*/seed$$seed.log | head -n 30; \
 	done; \
@@ -39,6 +42,7 @@ test-array-large test-array-small: test-array-%:
 # The large build's E2M1 blocks round a narrow lane, which the small array never builds, so the
 # rounding stage is also run on its own at that width.
 ROUND_SEEDS := 1 2
+COVERAGE_FILES += $(foreach seed,$(ROUND_SEEDS),$(BUILD_DIR)/unit-array-round/seed$(seed).dat)
 ROUND_SRC := rtl/jm_pkg.sv rtl/array/jm_prefix_add.sv rtl/colred/jm_colred_lzc.sv \
 	rtl/colred/jm_colred_round.sv dv/unit/pe/tb_lane_pkg.sv dv/unit/array/tb_colred_round.sv
 
@@ -53,6 +57,7 @@ test-array-round:
 	for seed in $(ROUND_SEEDS); do \
 	  echo "test-array-round: seed $$seed"; \
 	  $(BUILD_DIR)/unit-array-round/Vtb_colred_round +verilator+seed+$$seed \
+	    +verilator+coverage+file+$(BUILD_DIR)/unit-array-round/seed$$seed.dat \
 	    > $(BUILD_DIR)/unit-array-round/seed$$seed.log 2>&1 || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|  |%Error|\[)" $(BUILD_DIR)/unit-array-round/seed$$seed.log | head -n 30; \
 	done; \

@@ -1,4 +1,5 @@
 CTRL_SEEDS := 1 29 4711
+COVERAGE_FILES += $(foreach build,$(BUILDS),$(foreach seed,$(CTRL_SEEDS),$(BUILD_DIR)/unit-ctrl-$(build)/run-$(seed).dat))
 CTRL_TB_DIR := dv/unit/ctrl
 CTRL_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/regs/regs.f -f rtl/cmd/cmd.f \
 	-f rtl/sb/sb.f -f rtl/axi/axi.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv -f dv/sva/ctrl.f \
@@ -22,7 +23,7 @@ $(BUILD_DIR)/unit-ctrl-%/Vjm_ctrl_tb: $(CTRL_DEPS)
 test-ctrl-large test-ctrl-small: test-ctrl-%: $(BUILD_DIR)/unit-ctrl-%/Vjm_ctrl_tb
 	@for seed in $(CTRL_SEEDS); do \
 	  echo "run ctrl $* seed $$seed"; \
-	  $< +seed=$$seed > $(<D)/run-$$seed.log 2>&1 || \
+	  $< +seed=$$seed +verilator+coverage+file+$(<D)/run-$$seed.dat > $(<D)/run-$$seed.log 2>&1 || \
 	    { grep -m20 -E 'FAIL|Error' $(<D)/run-$$seed.log; exit 1; }; \
 	  grep -E "^(PASS|FAIL)" $(<D)/run-$$seed.log; \
 	done

@@ -11,6 +11,9 @@
 
 #include "Vtb_dma.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifdef JM_BUILD_SMALL
 static constexpr int kBusBytes = 16;
@@ -155,7 +158,8 @@ struct RateResult {
 
 class Bench {
  public:
-  Bench(uint64_t seed) : rng_(seed) {
+  Bench(uint64_t seed, const std::string &coverage_suffix = "")
+      : rng_(seed), coverage_suffix_(coverage_suffix) {
     top_ = std::make_unique<Vtb_dma>();
     mem_.resize(kMemBytes);
     ref_mem_.resize(kMemBytes);
@@ -168,6 +172,18 @@ class Bench {
     ref_mem_ = mem_;
     ref_spad_ = spad_;
     page_resp_.assign(kMemBytes / 4096, kRespOkay);
+  }
+
+  // The coverage counters belong to the model, so every bench writes its own file and clears
+  // the points before the model is freed.
+  ~Bench() {
+#if VM_COVERAGE
+    VerilatedCovContext *coverage = Verilated::threadContextp()->coveragep();
+    std::string file = coverage->defaultFilename();
+    if (!coverage_suffix_.empty()) file = file.substr(0, file.rfind(".dat")) + coverage_suffix_ + ".dat";
+    coverage->write(file);
+    coverage->clear();
+#endif
   }
 
   int failures() const { return failures_; }
@@ -968,6 +984,7 @@ class Bench {
 
   std::mt19937_64 rng_;
   std::unique_ptr<Vtb_dma> top_;
+  std::string coverage_suffix_;
   Knobs knobs_;
   std::vector<uint8_t> mem_, ref_mem_, mem_dc_;
   std::vector<uint8_t> spad_, ref_spad_, spad_dc_;
@@ -1050,7 +1067,7 @@ int main(int argc, char **argv) {
 
   // rates at 0 and 200 cycles of memory latency
   {
-    Bench bench(7);
+    Bench bench(7, "-rate");
     bench.reset();
     uint32_t long_bytes = 4096u * kBusBytes;
     uint32_t row_beats = (64 + kBusBytes - 1) / kBusBytes;

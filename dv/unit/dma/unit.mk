@@ -7,6 +7,8 @@ DMA_UNIT_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv dv/sva/jm_fifo_chk.sv dv
 	-f rtl/dma/dma.f -f dv/sva/dma.f $(DMA_UNIT_DIR)/tb_dma.sv
 DMA_UNIT_DEPS := $(wildcard rtl/dma/*.sv dv/sva/jm_dma*.sv $(DMA_UNIT_DIR)/*) rtl/jm_pkg.sv rtl/common/jm_fifo.sv
 DMA_UNIT_SEEDS ?= 1 2 3
+COVERAGE_FILES += $(foreach build,$(BUILDS),$(foreach seed,$(DMA_UNIT_SEEDS),\
+	$(BUILD_DIR)/unit-dma-$(build)/seed$(seed).dat $(BUILD_DIR)/unit-dma-$(build)/seed$(seed)-rate.dat))
 
 dma_define_large :=
 dma_define_small := -CFLAGS -DJM_BUILD_SMALL
@@ -24,7 +26,8 @@ test-dma: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-dma-$(build)/Vtb_dma)
 	for build in $(BUILDS); do \
 	  for seed in $(DMA_UNIT_SEEDS); do \
 	    echo "test-dma $$build seed $$seed"; \
-	    $(BUILD_DIR)/unit-dma-$$build/Vtb_dma +seed=$$seed > $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log 2>&1 \
+	    $(BUILD_DIR)/unit-dma-$$build/Vtb_dma +seed=$$seed \
+	      +verilator+coverage+file+$(BUILD_DIR)/unit-dma-$$build/seed$$seed.dat > $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log 2>&1 \
 	      || status=1; \
 	    grep -E "^(ERROR|%Error|%Fatal|dma )" $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log | head -n 60; \
 	  done; \

@@ -3,6 +3,7 @@
 UNIT_TESTS += test-feed
 
 FEED_SEEDS := 1 2 3
+COVERAGE_FILES += $(foreach build,$(BUILDS),$(foreach seed,$(FEED_SEEDS),$(BUILD_DIR)/unit-feed-$(build)/seed$(seed).dat))
 FEED_SRC := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/seq/seq.f -f rtl/feed/feed.f \
 	-f dv/sva/feed.f dv/unit/feed/tb_feed.sv
 
@@ -32,7 +33,8 @@ test-feed-large test-feed-small: test-feed-%:
 	@status=0; \
 	for seed in $(FEED_SEEDS); do \
 	  echo "test-feed $*: seed $$seed"; \
-	  $(BUILD_DIR)/unit-feed-$*/Vtb_feed +seed=$$seed > $(BUILD_DIR)/unit-feed-$*/seed$$seed.log 2>&1 \
+	  $(BUILD_DIR)/unit-feed-$*/Vtb_feed +seed=$$seed +verilator+coverage+file+$(BUILD_DIR)/unit-feed-$*/seed$$seed.dat \
+	    > $(BUILD_DIR)/unit-feed-$*/seed$$seed.log 2>&1 \
 	    || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|rows|request|first|scaled|%Error|\[)" $(BUILD_DIR)/unit-feed-$*/seed$$seed.log | head -n 30; \
 	done; \

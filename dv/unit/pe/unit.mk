@@ -3,6 +3,7 @@
 UNIT_TESTS += test-pe
 
 PE_SEEDS := 1 2 3
+COVERAGE_FILES += $(foreach build,$(BUILDS),$(foreach seed,$(PE_SEEDS),$(BUILD_DIR)/unit-pe-$(build)/seed$(seed).dat))
 PE_SRC := rtl/jm_pkg.sv rtl/array/jm_array_pkg.sv rtl/array/jm_pe_decode.sv \
 	rtl/array/jm_pe_decode_fp4.sv rtl/array/jm_prefix_add.sv rtl/array/jm_pe.sv dv/unit/pe/tb_lane_pkg.sv dv/unit/pe/tb_pe.sv
 
@@ -20,7 +21,7 @@ test-pe-large test-pe-small: test-pe-%:
 	@status=0; \
 	for seed in $(PE_SEEDS); do \
 	  echo "test-pe $*: seed $$seed"; \
-	  $(BUILD_DIR)/unit-pe-$*/Vtb_pe +verilator+seed+$$seed \
+	  $(BUILD_DIR)/unit-pe-$*/Vtb_pe +verilator+seed+$$seed +verilator+coverage+file+$(BUILD_DIR)/unit-pe-$*/seed$$seed.dat \
 	    > $(BUILD_DIR)/unit-pe-$*/seed$$seed.log 2>&1 || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|  |%Error)" $(BUILD_DIR)/unit-pe-$*/seed$$seed.log | head -n 30; \
 	done; \

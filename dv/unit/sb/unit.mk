@@ -11,6 +11,7 @@ SB_SEEDS := 1 2 3
 # dense: short addresses and a small table, so most ranges overlap and the table fills
 # wide: the full scratchpad address and the table size of the top level
 SB_CONFIGS := dense wide
+COVERAGE_FILES += $(foreach config,$(SB_CONFIGS),$(foreach seed,$(SB_SEEDS),$(BUILD_DIR)/unit-sb-$(config)/seed$(seed).dat))
 SB_PARAMS_dense := -GENTRIES=8 -GRESERVED=2 -GID_W=3 -GREGION_W=3 -GADDR_W=8 -GMAX_LEN=48
 SB_PARAMS_wide := -GENTRIES=26 -GRESERVED=2 -GID_W=3 -GREGION_W=3 -GADDR_W=20 -GMAX_LEN=300000
 
@@ -29,6 +30,7 @@ test-sb: $(foreach config,$(SB_CONFIGS),$(BUILD_DIR)/unit-sb-$(config)/Vtb_sb)
 	  for seed in $(SB_SEEDS); do \
 	    echo "test-sb $(config): seed $$seed"; \
 	    $(BUILD_DIR)/unit-sb-$(config)/Vtb_sb +seed=$$seed \
+	      +verilator+coverage+file+$(BUILD_DIR)/unit-sb-$(config)/seed$$seed.dat \
 	      > $(BUILD_DIR)/unit-sb-$(config)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_sb|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-sb-$(config)/seed$$seed.log \
 	      | head -n 30; \

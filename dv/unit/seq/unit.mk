@@ -8,6 +8,7 @@ SEQ_UNIT_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/seq/seq.f dv/sva/
 SEQ_UNIT_DEPS := $(wildcard rtl/seq/* dv/sva/jm_seq* $(SEQ_UNIT_DIR)/*) rtl/jm_pkg.sv \
 	rtl/common/jm_fifo.sv dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv
 SEQ_SEEDS := 1 2 3 4
+COVERAGE_FILES += $(foreach build,$(BUILDS),$(foreach seed,$(SEQ_SEEDS),$(BUILD_DIR)/unit-seq-$(build)/seed$(seed).dat))
 
 $(BUILD_DIR)/unit-seq-large/Vtb_seq $(BUILD_DIR)/unit-seq-small/Vtb_seq: \
 		$(BUILD_DIR)/unit-seq-%/Vtb_seq: $(SEQ_UNIT_DEPS)
@@ -24,6 +25,7 @@ test-seq: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-seq-$(build)/Vtb_seq)
 	  for seed in $(SEQ_SEEDS); do \
 	    echo "test-seq $(build): seed $$seed"; \
 	    $(BUILD_DIR)/unit-seq-$(build)/Vtb_seq +seed=$$seed \
+	      +verilator+coverage+file+$(BUILD_DIR)/unit-seq-$(build)/seed$$seed.dat \
 	      > $(BUILD_DIR)/unit-seq-$(build)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|PASS|FAIL|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-seq-$(build)/seed$$seed.log \
 	      | head -n 30; \

@@ -8,8 +8,14 @@
 #include <vector>
 
 #include "Vtb_sfu.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #include "jm_sfu_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef TB_LANES
 #error "TB_LANES must be defined"
@@ -214,6 +220,9 @@ int main(int argc, char** argv) {
         }
     }
     top->final();
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
 
     std::printf("tb_sfu %s lanes %d seed %u latency %ld:", test.c_str(), lanes, seed, latency);
     for (uint32_t fn = 0; fn < function_count; ++fn) {

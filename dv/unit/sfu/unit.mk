@@ -12,6 +12,8 @@ SFU_LANES_small := 4
 SFU_SEEDS := 1 2 3
 SFU_CYCLES_large := 20000
 SFU_CYCLES_small := 50000
+COVERAGE_FILES += $(foreach build,$(BUILDS),\
+	$(foreach seed,$(SFU_SEEDS),$(BUILD_DIR)/unit-sfu-$(build)/random-$(seed).dat) $(BUILD_DIR)/unit-sfu-$(build)/dr6-1.dat)
 
 $(BUILD_DIR)/unit-sfu-large/Vtb_sfu $(BUILD_DIR)/unit-sfu-small/Vtb_sfu: \
 		$(BUILD_DIR)/unit-sfu-%/Vtb_sfu: $(SFU_UNIT_DEPS)
@@ -31,6 +33,7 @@ test-sfu: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-sfu-$(build)/Vtb_sfu)
 	    log=$(BUILD_DIR)/unit-sfu-$(build)/$$test-$$seed.log; \
 	    echo "test-sfu $(build): $$test seed $$seed"; \
 	    $(BUILD_DIR)/unit-sfu-$(build)/Vtb_sfu +test=$$test +seed=$$seed \
+	      +verilator+coverage+file+$${log%.log}.dat \
 	      +cycles=$(SFU_CYCLES_$(build)) > $$log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_sfu|%Error|%Fatal)" $$log | head -n 30; \
 	  done;) \

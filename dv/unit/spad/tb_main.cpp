@@ -3,6 +3,9 @@
 
 #include "Vtb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 int main(int argc, char** argv) {
     const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
@@ -23,5 +26,8 @@ int main(int argc, char** argv) {
         top->eval();
     }
     top->final();
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     return context->gotError() ? 1 : 0;
 }

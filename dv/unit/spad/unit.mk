@@ -8,6 +8,8 @@ SPAD_UNIT_FILES := rtl/jm_pkg.sv -f rtl/spad/spad.f -f dv/models/spad_models.f -
 SPAD_RAM_SHAPES := 70x600 512x1024
 SPAD_RAM_FILES := rtl/spad/jm_ram_sp.sv -f dv/models/spad_models.f \
 	dv/unit/spad/tb_ram_sp.sv dv/unit/spad/tb_main.cpp
+COVERAGE_FILES += $(foreach shape,$(SPAD_RAM_SHAPES),$(BUILD_DIR)/unit-spad-ram/$(shape)/seed1.dat) \
+	$(foreach build,$(BUILDS),$(foreach seed,$(SPAD_UNIT_SEEDS),$(BUILD_DIR)/unit-spad-$(build)/seed$(seed).dat))
 SPAD_UNIT_DEPS := $(wildcard rtl/jm_pkg.sv rtl/spad/* dv/models/* dv/sva/* dv/unit/spad/*)
 
 .PHONY: test-spad $(foreach shape,$(SPAD_RAM_SHAPES),test-spad-ram-$(shape)) \
@@ -29,7 +31,7 @@ $(foreach shape,$(SPAD_RAM_SHAPES),test-spad-ram-$(shape)): test-spad-ram-%: \
 		$(BUILD_DIR)/unit-spad-ram/%/obj/Vtb
 	@echo "jm_ram_sp $*: seed 1"
 	@log=$(BUILD_DIR)/unit-spad-ram/$*/seed1.log; \
-	if $< +verilator+seed+1 > $$log 2>&1; then \
+	if $< +verilator+seed+1 +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; then \
 	  tail -n 3 $$log; \
 	else \
 	  tail -n 30 $$log; \
@@ -50,7 +52,7 @@ test-spad-large test-spad-small: test-spad-%: $(BUILD_DIR)/unit-spad-%/obj/Vtb
 	for seed in $(SPAD_UNIT_SEEDS); do \
 	  echo "spad $*: seed $$seed"; \
 	  log=$(BUILD_DIR)/unit-spad-$*/seed$$seed.log; \
-	  if $< +verilator+seed+$$seed > $$log 2>&1; then \
+	  if $< +verilator+seed+$$seed +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; then \
 	    tail -n 16 $$log; \
 	  else \
 	    tail -n 30 $$log; \

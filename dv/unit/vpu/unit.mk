@@ -45,6 +45,9 @@ VPU_PP_DEPS := $(wildcard rtl/common/* rtl/acc/* rtl/sfu/* rtl/vpu/* dv/sva/jm_v
 	rtl/jm_pkg.sv $(VPU_UNIT_DIR)/tb_vpu.sv $(VPU_UNIT_DIR)/jm_vpu_pp_ref.cpp
 VPU_PP_SEEDS_large := 1
 VPU_PP_SEEDS_small := 1 2 3
+COVERAGE_FILES += $(BUILD_DIR)/unit-vpu-mul/run.dat $(BUILD_DIR)/unit-vpu-cvt/run.dat \
+	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/run.dat \
+	  $(foreach seed,$(VPU_PP_SEEDS_$(build)),$(BUILD_DIR)/unit-vpu-pp-$(build)/seed$(seed).dat))
 
 $(BUILD_DIR)/unit-vpu-pp-large/Vtb_vpu $(BUILD_DIR)/unit-vpu-pp-small/Vtb_vpu: \
 		$(BUILD_DIR)/unit-vpu-pp-%/Vtb_vpu: $(VPU_PP_DEPS)
@@ -59,17 +62,21 @@ test-vpu: $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_c
 		$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce) \
 		$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu)
 	@status=0; \
-	$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul > $(BUILD_DIR)/unit-vpu-mul/run.log 2>&1 || status=1; \
+	$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-mul/run.dat \
+	  > $(BUILD_DIR)/unit-vpu-mul/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-mul/run.log | head -n 30; \
-	$(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt > $(BUILD_DIR)/unit-vpu-cvt/run.log 2>&1 || status=1; \
+	$(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-cvt/run.dat > $(BUILD_DIR)/unit-vpu-cvt/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-cvt/run.log | head -n 30; \
 	$(foreach build,$(BUILDS), \
-	  $(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce > $(BUILD_DIR)/unit-vpu-reduce-$(build)/run.log 2>&1 \
+	  $(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce \
+	    +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-reduce-$(build)/run.dat \
+	    > $(BUILD_DIR)/unit-vpu-reduce-$(build)/run.log 2>&1 \
 	    || status=1; \
 	  grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-reduce-$(build)/run.log | head -n 30;) \
 	$(foreach build,$(BUILDS), \
 	  for seed in $(VPU_PP_SEEDS_$(build)); do \
 	    $(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu +seed=$$seed \
+	      +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.dat \
 	      > $(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.log | head -n 30; \
 	  done;) \

@@ -1,0 +1,40 @@
+# line, branch and cover-point coverage of rtl/ from the unit testbenches and the small top
+
+# The builds of make test carry the instrumentation, so make coverage adds no build of its own.
+# The mutant copies are built with COVERAGE=off.
+COVERAGE ?= on
+COVERAGE_LARGE_TOP ?= off
+COVERAGE_VFLAGS := --coverage-line --coverage-user
+VERILATOR_SIM_FLAGS += $(if $(filter on,$(COVERAGE)),$(COVERAGE_VFLAGS))
+
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_EXCLUSIONS := dv/tests/coverage_exclusions.txt
+COVERAGE_REPORT := $(PYTHON) dv/py/coverage_report.py --exclusions $(COVERAGE_EXCLUSIONS) \
+	--merge-tool $(VERILATOR_COVERAGE)
+
+# every run of make test writes one file, and the unit makefiles add theirs to COVERAGE_FILES
+COVERAGE_FILES += $(foreach test,$(call top_tests,small),$(BUILD_DIR)/top-small/coverage/$(test).dat)
+
+.PHONY: coverage coverage-clean coverage-report coverage-large coverage-large-report
+
+coverage: tools .WAIT coverage-clean .WAIT test .WAIT coverage-report
+
+coverage-clean:
+	@rm -rf $(COVERAGE_DIR) $(COVERAGE_FILES)
+
+# the list goes through a file, because it holds several hundred paths
+coverage-report: $(PYTHON_DEPS)
+	$(shell mkdir -p $(COVERAGE_DIR))$(file >$(COVERAGE_DIR)/files.txt,$(COVERAGE_FILES))
+	@$(COVERAGE_REPORT) --name coverage --out $(COVERAGE_DIR) --list $(COVERAGE_DIR)/files.txt
+
+# large top-level tests with the large top instrumented, outside CI
+COVERAGE_LARGE_FILES = $(foreach test,$(call top_tests,large),$(BUILD_DIR)/top-large/coverage/$(test).dat)
+
+coverage-large:
+	$(MAKE) test-top TOP_BUILDS=large COVERAGE_LARGE_TOP=on
+	$(MAKE) coverage-large-report
+
+coverage-large-report: $(PYTHON_DEPS)
+	$(shell mkdir -p $(COVERAGE_DIR)-large)$(file >$(COVERAGE_DIR)-large/files.txt,$(COVERAGE_LARGE_FILES))
+	@$(COVERAGE_REPORT) --name coverage-large --out $(COVERAGE_DIR)-large \
+	  --list $(COVERAGE_DIR)-large/files.txt

@@ -81,14 +81,17 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs four targets side by side and prints when each one passed or
-failed.
+It runs the targets below side by side and prints when each one passed
+or failed. Coverage reads the data that the test runs write, so it runs
+in the same job as `make test`, after it, and is printed on its own line
+even when a test failed.
 
 | Target | Checks |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds, and a check that every mutant row still finds its line |
 | `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit testbenches on both builds, small-build top-level tests |
+| `make coverage` | line and branch coverage of `rtl/` from the runs of `make test`, 90% of each, and every cover point of `dv/sva` hit (`dv/tests/README.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.csv` on the small build, and the equivalence proofs of the survivors that no test can catch (`dv/mutants/README.rst`) |
 
 Each of them first runs `make tools`, which fails when a tool is missing
@@ -124,7 +127,9 @@ column's ports. slang elaborates the whole large build, all 4,096 PEs
 included, in `make lint`. The small build is linted and elaborated whole.
 
 `make test-<unit>` runs one unit testbench and `make test-top` the
-small-build top-level tests. The large build's array test and top-level
+small-build top-level tests. `make coverage` runs `make test` and then
+`make coverage-report`, which needs the coverage files of a complete
+`make test`. The large build's array test and top-level
 tests run outside CI (`make test-array-large`, `make test-top-large`),
 because their build alone takes longer than CI's ten-minute aim.
 `doc/known_issues.rst` gives the measured times of a CI run and of the
