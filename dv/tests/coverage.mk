@@ -4,7 +4,11 @@
 # The mutant copies are built with COVERAGE=off.
 COVERAGE ?= on
 COVERAGE_LARGE_TOP ?= off
-COVERAGE_VFLAGS := --coverage-line --coverage-user
+VERILATOR_PLAIN_FLAGS := $(VERILATOR_SIM_FLAGS)
+
+# The point registration of the small top is one function of about 40,000 lines, which takes
+# the C++ compiler longer than the rest of the build, so long functions are split.
+COVERAGE_VFLAGS := --coverage-line --coverage-user --output-split-cfuncs 2000
 VERILATOR_SIM_FLAGS += $(if $(filter on,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage

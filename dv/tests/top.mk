@@ -17,8 +17,7 @@ TOP_VFLAGS_small := -fno-dfg --build-jobs 4 --output-groups 0
 
 # the large top is instrumented only for make coverage-large
 TOP_SIM_FLAGS_small = $(VERILATOR_SIM_FLAGS)
-TOP_SIM_FLAGS_large = $(if $(filter on,$(COVERAGE_LARGE_TOP)),$(VERILATOR_SIM_FLAGS),\
-	$(filter-out $(COVERAGE_VFLAGS),$(VERILATOR_SIM_FLAGS)))
+TOP_SIM_FLAGS_large = $(if $(filter on,$(COVERAGE_LARGE_TOP)),$(VERILATOR_SIM_FLAGS),$(VERILATOR_PLAIN_FLAGS))
 
 .PHONY: test-top test-top-large test-top-long top-model-selftest top-force
 
