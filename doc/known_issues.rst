@@ -433,6 +433,12 @@ Verification
      - Covered only by ``make test-top-large`` outside CI, which passes
        the conversion, post-process and softmax tests of
        ``top_large.list``. CI runs them on the small build.
+   * - Cover point ``jm_axi_mst_chk.c_reads_writes_at_limit`` (64 reads
+       and 32 writes outstanding at once)
+     - No test keeps both limits reached in the same cycle, so the point
+       is waived in ``dv/tests/coverage_exclusions.txt`` and
+       ``make coverage`` prints it as not hit. The waiver must go once a
+       test reaches it.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
      - B in the scratchpad takes one line per K row, so the largest K that
        fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and

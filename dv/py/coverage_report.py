@@ -8,7 +8,6 @@ from collections import defaultdict
 
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
-ARMS = {"if", "else", "elsif", "case", "branch"}
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 RANGE = re.compile(r"^(\d+)(?:-(\d+))?$")
 
@@ -58,10 +57,10 @@ def read_points(path):
         kind = fields["t"]
         if kind in ("line", "branch"):
             name = fields.get("o", "")
-        elif kind in ("user", "covergroup"):
-            name = fields.get("o") or fields.get("bin", "")
-            if kind == "covergroup":
-                name = fields["h"].split(".", 1)[-1] if "h" in fields else name
+        elif kind == "user":
+            name = fields.get("o", "")
+        elif kind == "covergroup":
+            name = fields.get("h", "")
         else:
             raise ReportError(f"{where}: point of type {kind}, which the build does not enable")
         key = (kind, fields["f"], int(fields["l"]), int(fields.get("n", 0)), name)
@@ -106,7 +105,7 @@ def read_exclusions(path, root):
 
 def unit_of(file_name):
     parts = file_name.split("/")
-    return parts[1] if len(parts) > 2 else "top"
+    return parts[1] if len(parts) > 2 else pathlib.Path(file_name).stem.removeprefix("jm_")
 
 
 def percent(hit, total):
@@ -144,7 +143,8 @@ def main():
         print(f"{args.name}: FAIL {error}")
         return 1
 
-    # lines and branch arms of rtl/, a line hit when every point on it was hit
+    # Lines come from the line points and a line is hit when every point on it was hit. Branches
+    # are the branch points (if, else and both results of ?:) and the case items.
     line_hits = {}
     arms = defaultdict(lambda: [0, 0])
     unhit_arms = []
@@ -158,9 +158,10 @@ def main():
         used_exclusions.update({(file_name, number) for number in spans[key]} - own)
         if not own:
             continue
-        for position in own:
-            line_hits[position] = line_hits.get(position, True) and count > 0
-        if name in ARMS:
+        if kind == "line":
+            for position in own:
+                line_hits[position] = line_hits.get(position, True) and count > 0
+        if kind == "branch" or name == "case":
             unit = unit_of(file_name)
             arms[unit][1] += 1
             arms[unit][0] += count > 0
