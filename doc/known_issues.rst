@@ -433,6 +433,21 @@ Verification
      - Covered only by ``make test-top-large`` outside CI, which passes
        the conversion, post-process and softmax tests of
        ``top_large.list``. CI runs them on the small build.
+   * - ``make coverage`` on the whole of ``make test``
+     - Not run to its end. The flow was checked on the runs of
+       ``make test-sb``, ``make test-spad``, ``make test-pe``,
+       ``make test-sfu`` and ``make test-dma`` alone (table below). The
+       small top, the other unit testbenches and the top-level tests were
+       not run with coverage, so the line and branch figures of the whole
+       and the cover points that only they reach are not known, and
+       ``make coverage`` may fail on its first full run.
+   * - Time of ``make ci`` with coverage
+     - Not measured. CI time was last measured without coverage (below).
+       The instrumented builds add compile time, mostly in the small top,
+       whose 40,000 coverage points are registered in long generated
+       functions that are split at 2,000 statements.
+   * - ``make coverage-large``
+     - Not run.
    * - Cover point ``jm_axi_mst_chk.c_reads_writes_at_limit`` (64 reads
        and 32 writes outstanding at once)
      - No test keeps both limits reached in the same cycle, so the point

@@ -155,6 +155,7 @@ packages.
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | missed, -0.142 ns at commit 6c90cf9 with the feeder walker of 2b6ed60. The walker request queue of dbb216e, which takes the scratchpad grant off that path, has not been timed. | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. At 9e084a5 synthesis stopped at the flow's memory guard, which dbb216e raises. | `make synth` |
+| Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | not measured in full, see `doc/known_issues.rst` | `make coverage` |
 | `.ci/run` on a fresh clone, 8 cores | 10 minutes | missed, 1,206 s at commit 1423c03 (lint 119 s, elab 620 s, mutants 1,108 s, test 1,205 s), with a synthesis run on the same machine | `.ci/run` |
 
 The utilization figures are ACTIVE divided by CYCLES from the block's
