@@ -434,13 +434,16 @@ Verification
        the conversion, post-process and softmax tests of
        ``top_large.list``. CI runs them on the small build.
    * - ``make coverage`` on the whole of ``make test``
-     - Not run to its end. The flow was checked on the runs of
+     - Not run to its end. The report was run on the coverage files of
        ``make test-sb``, ``make test-spad``, ``make test-pe``,
-       ``make test-sfu`` and ``make test-dma`` alone (table below). The
-       small top, the other unit testbenches and the top-level tests were
-       not run with coverage, so the line and branch figures of the whole
-       and the cover points that only they reach are not known, and
-       ``make coverage`` may fail on its first full run.
+       ``make test-sfu`` and ``make test-dma`` alone, with the exclusions
+       of commit 3c35a3c. Their units reached 712 of 712 lines and 469 of 470
+       branches. The arm not hit is the underflow by 64 places or more in
+       ``jm_sfu_round.sv`` (line 170). All 92 cover points of their
+       checkers were hit. The small top, the other unit testbenches and
+       the top-level tests were not run with coverage, so the figures of
+       the whole and the cover points that only they reach are not known,
+       and ``make coverage`` may fail on its first full run.
    * - Time of ``make ci`` with coverage
      - Not measured. CI time was last measured without coverage (below).
        The instrumented builds add compile time, mostly in the small top,
