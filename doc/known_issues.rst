@@ -436,10 +436,13 @@ Verification
    * - ``make coverage`` on the whole of ``make test``
      - Not run to its end. The report was run on the coverage files of
        ``make test-sb``, ``make test-spad``, ``make test-pe``,
-       ``make test-sfu`` and ``make test-dma`` alone, with the exclusions
-       of commit 3c35a3c. Their units reached 712 of 712 lines and 469 of 470
-       branches. The arm not hit is the underflow by 64 places or more in
-       ``jm_sfu_round.sv`` (line 170). All 92 cover points of their
+       ``make test-sfu`` and ``make test-dma`` and of the four seeds of
+       the small-build sequencer testbench, with the exclusions of commit
+       47b5455. Their units reached 1,183 of 1,183 lines and 714 of 718
+       branches (99.4%). The arms not hit are the underflow by 64 places or
+       more in ``jm_sfu_round.sv`` (line 170) and three results of
+       conditional operators in ``jm_seq.sv`` (lines 157 and 159) and
+       ``jm_seq_plan.sv`` (line 151). All 94 cover points of their
        checkers were hit. The small top, the other unit testbenches and
        the top-level tests were not run with coverage, so the figures of
        the whole and the cover points that only they reach are not known,
