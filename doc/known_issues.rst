@@ -436,17 +436,18 @@ Verification
    * - ``make coverage`` on the whole of ``make test``
      - Not run to its end. The report was run on the coverage files of
        ``make test-sb``, ``make test-spad``, ``make test-pe``,
-       ``make test-sfu`` and ``make test-dma`` and of the four seeds of
-       the small-build sequencer testbench, with the exclusions of commit
-       47b5455. Their units reached 1,183 of 1,183 lines and 714 of 718
-       branches (99.4%). The arms not hit are the underflow by 64 places or
-       more in ``jm_sfu_round.sv`` (line 170) and three results of
-       conditional operators in ``jm_seq.sv`` (lines 157 and 159) and
-       ``jm_seq_plan.sv`` (line 151). All 94 cover points of their
-       checkers were hit. The small top, the other unit testbenches and
-       the top-level tests were not run with coverage, so the figures of
-       the whole and the cover points that only they reach are not known,
-       and ``make coverage`` may fail on its first full run.
+       ``make test-sfu``, ``make test-dma`` and ``make test-ctrl-small``
+       and of the four seeds of the small-build sequencer testbench, with
+       the exclusions of commit 47b5455. Their units reached 1,827 of 1,839
+       lines (99.3%) and 1,075 of 1,109 branches (96.9%). 113 of 147 cover
+       points were hit. The 34 others are the matmul format pairs, the
+       output formats and overflow modes, the operand prefetch and C store
+       errors and some SLVERR or DECERR bins of ``jm_cmd_chk``, which the
+       control testbench does not produce, and the waived point below. The
+       small top, the other unit testbenches and the top-level tests were
+       not run with coverage, so the figures of the whole and the cover
+       points that only the top-level tests reach are not known, and
+       ``make coverage`` may fail on its first full run.
    * - Time of ``make ci`` with coverage
      - Not measured. CI time was last measured without coverage (below).
        The instrumented builds add compile time, mostly in the small top,
