@@ -547,6 +547,34 @@ Verification
      - Covered only by ``make test-top-large`` outside CI, which passes
        the conversion, post-process and softmax tests of
        ``top_large.list``. CI runs them on the small build.
+   * - ``make coverage`` on the whole of ``make test``
+     - Not run to its end. The report was run on the coverage files of
+       ``make test-sb``, ``make test-spad``, ``make test-pe``,
+       ``make test-sfu``, ``make test-dma`` and ``make test-ctrl-small``
+       and of the four seeds of the small-build sequencer testbench, with
+       the exclusions of commit 47b5455. Their units reached 1,827 of 1,839
+       lines (99.3%) and 1,075 of 1,109 branches (96.9%). 113 of 147 cover
+       points were hit. The 34 others are the matmul format pairs, the
+       output formats and overflow modes, the operand prefetch and C store
+       errors and some SLVERR or DECERR bins of ``jm_cmd_chk``, which the
+       control testbench does not produce, and the waived point below. The
+       small top, the other unit testbenches and the top-level tests were
+       not run with coverage, so the figures of the whole and the cover
+       points that only the top-level tests reach are not known, and
+       ``make coverage`` may fail on its first full run.
+   * - Time of ``make ci`` with coverage
+     - Not measured. CI time was last measured without coverage (below).
+       The instrumented builds add compile time, mostly in the small top,
+       whose 40,000 coverage points are registered in long generated
+       functions that are split at 2,000 statements.
+   * - ``make coverage-large``
+     - Not run.
+   * - Cover point ``jm_axi_mst_chk.c_reads_writes_at_limit`` (64 reads
+       and 32 writes outstanding at once)
+     - No test keeps both limits reached in the same cycle, so the point
+       is waived in ``dv/tests/coverage_exclusions.txt`` and
+       ``make coverage`` prints it as not hit. The waiver must go once a
+       test reaches it.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
      - B in the scratchpad takes one line per K row, so the largest K that
        fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and

@@ -34,5 +34,6 @@ bind jm_sb jm_sb_chk #(
     .conflict              (conflict_q),
     .sb_live               (live_q),
     .sb_complete           (complete_q),
-    .sb_older              (older_q)
+    .sb_older              (older_q),
+    .free_last             (free_count == COUNT_W'(1))
 );

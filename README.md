@@ -81,14 +81,17 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs five targets side by side and prints when each one passed or
-failed.
+It runs the targets below side by side and prints when each one passed
+or failed. Coverage reads the data that the test runs write, so it runs
+in the same job as `make test`, after it, and is printed on its own line
+even when a test failed.
 
 | Target | Checks |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds, and a check that every mutant row still finds its line |
 | `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit testbenches on both builds, small-build top-level tests |
+| `make coverage` | line and branch coverage of `rtl/` from the runs of `make test`, 90% of each, and every cover point of `dv/sva` hit (`dv/tests/README.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.csv` on the small build, and the equivalence proofs of the survivors that no test can catch (`dv/mutants/README.rst`) |
 | `make formal` | every SymbiYosys task of the scoreboard, the command processor, the scratchpad arbiter and the DMA, each with a wall-clock limit (`dv/formal.mk`, properties in `doc/units/sb.rst`, `cmd.rst`, `spad.rst` and `dma.rst`) |
 
@@ -126,7 +129,9 @@ column's ports. slang elaborates the whole large build, all 4,096 PEs
 included, in `make lint`. The small build is linted and elaborated whole.
 
 `make test-<unit>` runs one unit testbench and `make test-top` the
-small-build top-level tests. The large build's array test and top-level
+small-build top-level tests. `make coverage` runs `make test` and then
+`make coverage-report`, which needs the coverage files of a complete
+`make test`. The large build's array test and top-level
 tests run outside CI (`make test-array-large`, `make test-top-large`),
 because their build alone takes longer than CI's ten-minute aim.
 `doc/known_issues.rst` gives the measured times of a CI run and of the
@@ -153,6 +158,7 @@ packages.
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | missed, -0.142 ns at commit 6c90cf9 with the feeder walker of 2b6ed60. The walker request queue of dbb216e, which takes the scratchpad grant off that path, has not been timed. | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. At 9e084a5 synthesis stopped at the flow's memory guard, which dbb216e raises. | `make synth` |
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The PE and the CORDIC stage pass, and the other units have no result yet (see Layout below). | `make pnr` |
+| Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | not measured in full, see `doc/known_issues.rst` | `make coverage` |
 | `.ci/run` on a fresh clone, 8 cores | 10 minutes | missed, 1,206 s at commit 1423c03 (lint 119 s, elab 620 s, mutants 1,108 s, test 1,205 s), with a synthesis run on the same machine | `.ci/run` |
 
 The utilization figures are ACTIVE divided by CYCLES from the block's
