@@ -241,6 +241,7 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     if (out.arid == cfg.random_error_id) burst.random_error = chance(cfg.random_error_rate);
     reads_[out.arid & 15].push_back(burst);
     read_bursts++;
+    read_lengths[burst.beats]++;
     IdTraffic& traffic_of_id = traffic[out.arid & 15];
     if (!traffic_of_id.seen) traffic_of_id.first_ar = now_;
     traffic_of_id.seen = true;
@@ -273,6 +274,7 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     if (out.awid == cfg.random_error_id) burst.random_error = chance(cfg.random_error_rate);
     aw_queue_.push_back(burst);
     write_bursts++;
+    write_lengths[uint32_t(out.awlen) + 1]++;
     IdWriteTraffic& writes_of_id = write_traffic[out.awid & 15];
     if (!writes_of_id.seen) writes_of_id.first_aw = now_;
     writes_of_id.seen = true;

@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -127,6 +128,9 @@ class AxiMem {
   uint32_t outstanding_writes = 0;
   uint32_t peak_reads = 0;
   uint32_t peak_writes = 0;
+  // bursts accepted, by length in beats
+  std::map<uint32_t, uint64_t> read_lengths;
+  std::map<uint32_t, uint64_t> write_lengths;
   IdTraffic traffic[16];
   IdWriteTraffic write_traffic[16];
   uint64_t last_b = 0;

@@ -1,7 +1,9 @@
 #include <algorithm>
 #include <cstdio>
+#include <map>
 
 #include "jm_model_fp.h"
+#include "jm_perf.h"
 #include "jm_test_mm.h"
 #include "jm_test_pp.h"
 
@@ -45,10 +47,55 @@ struct Counters {
   uint64_t cycles;
   uint64_t active;
   uint64_t model_active;
+  IdleCounts causes;
 };
 
 Counters counters(Tb& tb) {
-  return {tb.read_counter(reg::kCyclesLo), tb.read_counter(reg::kActiveLo), tb.model.active_rows};
+  return {tb.read_counter(reg::kCyclesLo), tb.read_counter(reg::kActiveLo), tb.model.active_rows,
+          idle_counts()};
+}
+
+std::string thousands(uint64_t value) {
+  std::string text = std::to_string(value);
+  for (int at = int(text.size()) - 3; at > 0; at -= 3) text.insert(size_t(at), ",");
+  return text;
+}
+
+std::string lengths_text(const std::map<uint32_t, uint64_t>& lengths) {
+  std::string text;
+  for (const auto& [beats, count] : lengths)
+    text += (text.empty() ? "" : ", ") + thousands(count) + " x " + std::to_string(beats);
+  return text.empty() ? "none" : text;
+}
+
+// Busy cycles by cause, as classified by the monitor bound into the top level, and the AXI
+// bursts of the run. The causes must add up to CYCLES, otherwise the breakdown is not printed
+// as a result and the test fails.
+void report_breakdown(Tb& tb, const std::string& name, const Counters& before,
+                      const Counters& after) {
+  const char* build = tb.cfg.build == 0 ? "large" : "small";
+  uint64_t cycles = after.cycles - before.cycles;
+  uint64_t counted = 0;
+  for (int cause = 0; cause < kIdleCauses; cause++)
+    counted += after.causes[cause] - before.causes[cause];
+  tb.check(counted == cycles, "the idle monitor counted " + std::to_string(counted) +
+                                  " busy cycles, CYCLES grew by " + std::to_string(cycles));
+  auto line = [&](const std::string& text) {
+    std::printf("BREAKDOWN %s %s %s\n", build, name.c_str(), text.c_str());
+  };
+  line("cycles " + thousands(cycles) + ", counted by cause " + thousands(counted));
+  for (int cause = 0; cause < kIdleCauses; cause++) {
+    uint64_t value = after.causes[cause] - before.causes[cause];
+    char text[96];
+    std::snprintf(text, sizeof text, "  %-38s %9s  %5.1f%%", idle_cause_name(cause),
+                  thousands(value).c_str(), cycles ? 100.0 * double(value) / double(cycles) : 0.0);
+    line(text);
+  }
+  line("AXI read bursts (count x beats): " + lengths_text(tb.axi.read_lengths));
+  line("AXI write bursts (count x beats): " + lengths_text(tb.axi.write_lengths));
+  line("peak reads in flight " + std::to_string(tb.axi.peak_reads) + ", peak writes in flight " +
+       std::to_string(tb.axi.peak_writes));
+  std::fflush(stdout);
 }
 
 // ACTIVE / CYCLES between two counter reads, with ACTIVE checked against the model
@@ -91,7 +138,7 @@ double measure_spad(Flow& flow, const PerfShape& s) {
 }
 
 // A, B and C in memory behind a fixed read and write latency, with no other backpressure
-double measure_memory(Tb& tb, const PerfShape& s, uint32_t latency) {
+double measure_memory(Tb& tb, const PerfShape& s, uint32_t latency, const std::string& name) {
   tb.axi.cfg.min_latency = latency;
   tb.axi.cfg.max_latency = latency;
   tb.axi.cfg.reorder = false;
@@ -108,9 +155,15 @@ double measure_memory(Tb& tb, const PerfShape& s, uint32_t latency) {
   shape.output = s.out_fmt;
   MmPlan plan = space.plan(shape);
 
+  tb.axi.read_lengths.clear();
+  tb.axi.write_lengths.clear();
+  tb.axi.peak_reads = 0;
+  tb.axi.peak_writes = 0;
   Counters before = counters(tb);
   mm_run(tb, mm_ring(plan), plan.work);
-  return utilization(tb, s, before, counters(tb));
+  Counters after = counters(tb);
+  report_breakdown(tb, name, before, after);
+  return utilization(tb, s, before, after);
 }
 
 void measure_and_report(Tb& tb, const std::function<double()>& measure, const PerfShape& shape,
@@ -158,7 +211,7 @@ JM_TEST(perf_gemm_512_memory) {
   start_engine(tb);
   PerfShape full = {512, 512, 512, kOutInt8};
   measure_and_report(
-      tb, [&] { return measure_memory(tb, full, 200); }, full, "gemm_512_memory", 0.80,
+      tb, [&] { return measure_memory(tb, full, 200, "gemm_512_memory"); }, full, "gemm_512_memory", 0.80,
       shape_name(full) + " with A, B and C in memory at 200-cycle latency");
 }
 
@@ -168,7 +221,7 @@ JM_TEST(perf_gemm_512_streamed) {
   start_engine(tb);
   PerfShape full = {512, 512, 512, kOutInt8};
   measure_and_report(
-      tb, [&] { return measure_memory(tb, full, 1); }, full, "gemm_512_streamed", 0.90,
+      tb, [&] { return measure_memory(tb, full, 1, "gemm_512_streamed"); }, full, "gemm_512_streamed", 0.90,
       shape_name(full) + " streamed from memory with no added latency, not the in-scratchpad target");
 }
 

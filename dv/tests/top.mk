@@ -5,6 +5,7 @@ TOP_HARNESS_SRCS := $(abspath $(wildcard dv/harness/*.cpp) $(TOP_MODEL_SRCS) $(w
 TOP_HARNESS_DEPS := $(TOP_HARNESS_SRCS) $(wildcard dv/harness/*.h dv/model/*.h dv/tests/*.h)
 TOP_INCLUDES := -CFLAGS -I$(abspath dv/harness) -CFLAGS -I$(abspath dv/model) -CFLAGS -I$(abspath dv/tests)
 TOP_SVA_F ?= $(SVA_F)
+TOP_PERF_F := dv/perf/perf.f
 TOP_RUN := dv/tests/run_top.sh
 TOP_KNOWN := dv/tests/known_failures.txt
 
@@ -24,7 +25,7 @@ $(BUILD_DIR)/top-%/jm_top_tb: $(TOP_HARNESS_DEPS) top-force
 	@mkdir -p $(BUILD_DIR)/top-$*
 	@echo "top $*: build"
 	@$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal $(TOP_VFLAGS_$*) \
-	  -f $(RTL_F) -f $(MODELS_F) -f $(TOP_SVA_F) --top-module $(TOP) -GBUILD=$(build_value_$*) \
+	  -f $(RTL_F) -f $(MODELS_F) -f $(TOP_SVA_F) -f $(TOP_PERF_F) --top-module $(TOP) -GBUILD=$(build_value_$*) \
 	  --Mdir $(BUILD_DIR)/top-$* -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_$*) \
 	  $(TOP_HARNESS_SRCS) > $(BUILD_DIR)/top-$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/top-$*/build.log; exit 1; }
