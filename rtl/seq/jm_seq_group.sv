@@ -96,7 +96,15 @@ module jm_seq_group
   spad_addr_t b_panel_q;
   spad_addr_t b_panel_pos_q;
   spad_addr_t b_panel_k_step_q;
+  spad_addr_t b_panel_col_q;
+  spad_addr_t b_panel_col_step_q;
   spad_addr_t b_panel_base;
+  log_t panel_tile_q;
+  log_t panel_tiles_left;
+  dim_t panel_cols;
+  dim_t panel_valid;
+  logic panel_first;
+  logic panel_last;
 
   logic first_n;
   logic k_first;
@@ -148,11 +156,18 @@ module jm_seq_group
   assign batch_last = (batch_left_q == dim_t'(1));
   assign batch_end = tile_last && m_last && n_last;
 
+  // N tile within its B panel
+  assign panel_tiles_left = (log_t'(1) << plan.panel_log2) - log_t'(1) - panel_tile_q;
+  assign panel_first = (panel_tile_q == '0);
+  assign panel_last = (panel_tiles_left == '0);
+  assign panel_cols = n_tile << plan.panel_log2;
+  assign panel_valid = (n_left_q > panel_cols) ? panel_cols : n_left_q;
+
   // requests and buffer credits of the group, a resident A holds both A credits for a batch
   assign a_request = plan.resident ? (first_n && k_first) : cmd.a_mem;
   assign m_first = (m_left_q == cmd.m);
-  assign b_request = plan.b_panel ? (m_first && k_first) : cmd.b_mem;
-  assign b_release = plan.b_panel ? (m_last && tile_last) : cmd.b_mem;
+  assign b_request = plan.b_panel ? (m_first && k_first && panel_first) : cmd.b_mem;
+  assign b_release = plan.b_panel ? (m_last && tile_last && (panel_last || n_last)) : cmd.b_mem;
   assign b_panel_base = b_request ? plan.b_slot[b_slot_q] : b_panel_q;
   assign staged = a_request || b_request;
   assign a_need = plan.resident ? ((first_n && k_first && m_first) ? 2'd2 : 2'd0) : 2'(cmd.a_mem);
@@ -201,7 +216,7 @@ module jm_seq_group
       request.spad_stride1 = plan.b_slot_stride;
       request.mem_stride1 = 32'(cmd.b_stride);
       request.count1 = cmd.b_trans ? 16'(n_valid) : 16'(cmd.k);
-      request.row_bytes = cmd.b_trans ? stored_bytes(fp4, cmd.k) : stored_bytes(fp4, n_valid);
+      request.row_bytes = cmd.b_trans ? stored_bytes(fp4, cmd.k) : stored_bytes(fp4, panel_valid);
     end else begin
       request.mem_addr = b_pos_q;
       request.spad_addr = plan.b_slot[b_slot_q];
@@ -223,7 +238,7 @@ module jm_seq_group
     group.a_addr = plan.resident ? a_res_pos_q :
         cmd.a_mem ? plan.a_slot[a_slot_q] : spad_addr_t'(a_pos_q);
     group.a_stride = cmd.a_mem ? 24'(plan.a_slot_stride) : cmd.a_stride;
-    group.b_addr = plan.b_panel ? b_panel_base + b_panel_pos_q :
+    group.b_addr = plan.b_panel ? b_panel_base + b_panel_col_q + b_panel_pos_q :
         cmd.b_mem ? plan.b_slot[b_slot_q] : spad_addr_t'(b_pos_q);
     group.b_stride = cmd.b_mem ? 24'(plan.b_slot_stride) : cmd.b_stride;
     group.a_scale_addr = a_scale_pos_q;
@@ -277,6 +292,7 @@ module jm_seq_group
       a_res_m_step_sub_q <= '0;
       a_res_k_step_q <= '0;
       b_panel_k_step_q <= '0;
+      b_panel_col_step_q <= '0;
       b_scale_n_step_q <= '0;
       scale_k_step_q <= '0;
     end else if (start) begin
@@ -299,6 +315,7 @@ module jm_seq_group
       a_res_k_step_q <= spad_addr_t'(1) << (plan.group_log2 - log_t'(fp4));
       b_panel_k_step_q <= cmd.b_trans ? spad_addr_t'(1) << (plan.group_log2 - log_t'(fp4))
                                       : plan.b_slot_stride << plan.group_log2;
+      b_panel_col_step_q <= spad_addr_t'(1) << (plan.n_log2 - log_t'(fp4));
       b_scale_n_step_q <= spad_addr_t'(plan.scale_stride) << plan.n_log2;
       scale_k_step_q <= (spad_addr_t'(1) << plan.group_log2) >> $clog2(BLOCK_K);
     end
@@ -331,6 +348,8 @@ module jm_seq_group
       a_res_pos_q <= '0;
       b_panel_q <= '0;
       b_panel_pos_q <= '0;
+      b_panel_col_q <= '0;
+      panel_tile_q <= '0;
     end else if (abort) begin
       state_q  <= GROUP_IDLE;
       a_slot_q <= 1'b0;
@@ -343,6 +362,8 @@ module jm_seq_group
             a_res_row_q <= plan.a_slot[0];
             a_res_pos_q <= plan.a_slot[0];
             b_panel_pos_q <= '0;
+            b_panel_col_q <= '0;
+            panel_tile_q <= '0;
             batch_left_q <= cmd.batch;
             n_left_q <= cmd.n;
             m_left_q <= cmd.m;
@@ -429,6 +450,8 @@ module jm_seq_group
               a_res_row_q <= plan.a_slot[0];
               a_res_pos_q <= plan.a_slot[0];
               b_panel_pos_q <= '0;
+              b_panel_col_q <= panel_last ? '0 : b_panel_col_q + b_panel_col_step_q;
+              panel_tile_q <= panel_last ? '0 : panel_tile_q + log_t'(1);
               b_col_q <= b_col_q + b_n_step_q;
               b_pos_q <= b_col_q + b_n_step_q;
               c_col_q <= c_col_q + c_n_step_q;
@@ -449,6 +472,8 @@ module jm_seq_group
               a_res_row_q <= plan.a_slot[0];
               a_res_pos_q <= plan.a_slot[0];
               b_panel_pos_q <= '0;
+              b_panel_col_q <= '0;
+              panel_tile_q <= '0;
               b_batch_q <= b_batch_q + mem_addr_t'(cmd.b_batch_stride);
               b_col_q <= b_batch_q + mem_addr_t'(cmd.b_batch_stride);
               b_pos_q <= b_batch_q + mem_addr_t'(cmd.b_batch_stride);

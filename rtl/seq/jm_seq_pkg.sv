@@ -25,6 +25,7 @@ package jm_seq_pkg;
     logic halving;
     logic resident;
     logic b_panel;
+    log_t panel_log2;
     logic [2:0] block_step;
     logic [16:0] scale_stride;
     spad_addr_t [1:0] a_slot;

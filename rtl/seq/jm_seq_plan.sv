@@ -25,6 +25,7 @@ module jm_seq_plan
   localparam int unsigned TILE_MAX_LOG2 = $clog2(ACC_HALF_ROWS);
   localparam int unsigned TILES = TILE_MAX_LOG2 - TILE_MIN_LOG2 + 1;
   localparam int unsigned GROUPS = 4;
+  localparam int unsigned PANELS = 3;
   localparam int unsigned NEED_W = 24;
   localparam bit SMALL = (BUILD == JM_BUILD_SMALL);
 
@@ -64,6 +65,7 @@ module jm_seq_plan
   log_t n_log2;
   log_t c_log2;
   log_t m_log2;
+  log_t n_span_log2;
   logic fp4;
   logic fp8;
   logic staged_ab;
@@ -96,12 +98,16 @@ module jm_seq_plan
     endcase
   end
 
-  // M rounded up to a power of two
+  // M and N rounded up to powers of two
   always_comb begin
     m_log2 = '0;
+    n_span_log2 = '0;
     for (int bit_index = 0; bit_index < DIM_W; bit_index++) begin
       if ((cmd.m - dim_t'(1)) >> bit_index != '0) begin
         m_log2 = log_t'(bit_index + 1);
+      end
+      if ((cmd.n - dim_t'(1)) >> bit_index != '0) begin
+        n_span_log2 = log_t'(bit_index + 1);
       end
     end
   end
@@ -112,6 +118,7 @@ module jm_seq_plan
   log_t tile_pick;
   log_t tile_q;
   log_t m_log2_q;
+  log_t n_span_log2_q;
   log_t k_log2_q;
   log_t n_log2_q;
   log_t c_log2_q;
@@ -154,6 +161,7 @@ module jm_seq_plan
     if (!rst_n) begin
       tile_q <= '0;
       m_log2_q <= '0;
+      n_span_log2_q <= '0;
       k_log2_q <= '0;
       n_log2_q <= '0;
       c_log2_q <= '0;
@@ -162,6 +170,7 @@ module jm_seq_plan
     end else if (valid_q[0]) begin
       tile_q <= tile_pick;
       m_log2_q <= m_log2;
+      n_span_log2_q <= n_span_log2;
       k_log2_q <= k_log2;
       n_log2_q <= n_log2;
       c_log2_q <= c_log2;
@@ -247,32 +256,54 @@ module jm_seq_plan
     end
   end
 
-  // stage 4, B held for a whole N tile when two such panels fit beside A and C
+  // stage 4, B held in panels when two of them fit beside A and C, a plain panel up to four N
+  // tiles wide so that its rows are read in bursts of several beats, and at most half of N so
+  // that the second panel is read while the first one is used
   need_t a_and_c;
-  need_t b_panel_bytes;
-  logic b_panel_fits;
+  logic [PANELS-1:0][NEED_W-1:0] b_panel_bytes;
+  logic [PANELS-1:0] b_panel_fits;
+  logic [PANELS-1:0][SPAD_ADDR_W-1:0] b_panel_stride;
+  logic b_panel_any;
+  log_t b_panel_pick;
   logic b_panel_q;
-  log_t b_panel_log2;
-  spad_addr_t b_panel_stride;
+  log_t b_panel_log2_q;
   spad_addr_t b_panel_stride_q;
+  need_t b_panel_bytes_q;
 
   assign a_and_c = need(
       group_memory & 3'b101, cmd.a_trans, cmd.b_trans, fp4, n_log2_q, c_log2_q, tile_sel_q, group_q
   );
-  assign b_panel_log2 = b_stride_log2(1'b0, fp4, n_log2_q, k_log2_q);
-  assign b_panel_stride = cmd.b_trans ? a_res_stride_q : spad_addr_t'(1) << b_panel_log2;
-  assign b_panel_bytes = cmd.b_trans ? need_t'(b_panel_stride) << n_log2_q :
-      need_t'(cmd.k) << b_panel_log2;
-  assign b_panel_fits = cmd.b_mem && (b_panel_bytes < (need_t'(1) << (NEED_W - 2))) &&
-      (a_and_c + (b_panel_bytes << 1) <= room_q);
+
+  always_comb begin
+    b_panel_any  = 1'b0;
+    b_panel_pick = '0;
+    for (int index = 0; index < PANELS; index++) begin
+      log_t row_log2;
+      row_log2 = b_stride_log2(1'b0, fp4, n_log2_q + log_t'(index), k_log2_q);
+      b_panel_stride[index] = cmd.b_trans ? a_res_stride_q : spad_addr_t'(1) << row_log2;
+      b_panel_bytes[index] = cmd.b_trans ? need_t'(b_panel_stride[index]) << n_log2_q :
+          need_t'(cmd.k) << row_log2;
+      b_panel_fits[index] = cmd.b_mem && (b_panel_bytes[index] < (need_t'(1) << (NEED_W - 2)))
+          && (a_and_c + (b_panel_bytes[index] << 1) <= room_q);
+      if (b_panel_fits[index] && (index == 0 || (!cmd.b_trans
+          && n_log2_q + log_t'(index) < n_span_log2_q))) begin
+        b_panel_any  = 1'b1;
+        b_panel_pick = log_t'(index);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_panel_q <= 1'b0;
+      b_panel_log2_q <= '0;
       b_panel_stride_q <= '0;
+      b_panel_bytes_q <= '0;
     end else if (valid_q[3]) begin
-      b_panel_q <= b_panel_fits;
-      b_panel_stride_q <= b_panel_stride;
+      b_panel_q <= b_panel_any;
+      b_panel_log2_q <= b_panel_pick;
+      b_panel_stride_q <= b_panel_stride[b_panel_pick[$clog2(PANELS)-1:0]];
+      b_panel_bytes_q <= b_panel_bytes[b_panel_pick[$clog2(PANELS)-1:0]];
     end
   end
 
@@ -292,7 +323,7 @@ module jm_seq_plan
   assign a_size = cmd.a_mem ? spad_addr_t'(1) << ((cmd.a_trans ? group_q : tile_sel_q) + a_log2)
                             : '0;
   assign a_span = resident_q ? spad_addr_t'(a_res_bytes_q) : a_size << 1;
-  assign b_size = !cmd.b_mem ? '0 : b_panel_q ? spad_addr_t'(b_panel_bytes) :
+  assign b_size = !cmd.b_mem ? '0 : b_panel_q ? spad_addr_t'(b_panel_bytes_q) :
       spad_addr_t'(1) << ((cmd.b_trans ? n_log2_q : group_q) + b_log2);
   assign c_size = cmd.c_mem ? spad_addr_t'(1) << (tile_sel_q + c_stride_log2) : '0;
 
@@ -308,6 +339,7 @@ module jm_seq_plan
     plan_next.c_log2 = c_log2_q;
     plan_next.resident = resident_q;
     plan_next.b_panel = b_panel_q;
+    plan_next.panel_log2 = b_panel_log2_q;
     plan_next.block_step = 3'((DIM_W'(1) << k_log2_q) >> $clog2(BLOCK_K));
     plan_next.scale_stride = (cmd.k + 17'(BLOCK_K - 1)) >> $clog2(BLOCK_K);
     plan_next.a_slot[0] = cmd.staging_base;

@@ -216,6 +216,39 @@ module tb_seq
     return mm.b_mem && whole + c_bytes + 2 * panel <= longint'(mm.staging_bytes);
   endfunction
 
+  // passes per K group and N tiles per B panel (0 when B is not held in panels)
+  function automatic int group_passes(jm_mm_desc_t mm, int t);
+    longint room = mm.staging_bytes;
+    int pick = 1;
+    if (resident_rows(mm) != 0) begin
+      room -= longint'(mm.m) * line_round(row_bytes(mm, int'(mm.k)));
+      mm.a_mem = 0;
+    end
+    for (int g = 1; g <= 8; g *= 2) if (need(mm, t, g) <= room) pick = g;
+    return pick;
+  endfunction
+
+  function automatic int panel_tiles(jm_mm_desc_t mm, int t);
+    longint room = mm.staging_bytes;
+    longint beside;
+    int g = group_passes(mm, t);
+    int tiles = (int'(mm.n) + n_tile(mm) - 1) / n_tile(mm);
+    int pick = 0;
+    if (!mm.b_mem) return 0;
+    if (resident_rows(mm) != 0) begin
+      room -= longint'(mm.m) * line_round(row_bytes(mm, int'(mm.k)));
+      mm.a_mem = 0;
+    end
+    mm.b_mem = 0;
+    beside = need(mm, t, g);
+    for (int p = 1; p <= (mm.b_trans ? 1 : 4); p *= 2) begin
+      longint panel = mm.b_trans ? longint'(n_tile(mm)) * line_round(row_bytes(mm, int'(mm.k)))
+                                 : longint'(mm.k) * at_least_line(row_bytes(mm, p * n_tile(mm)));
+      if (beside + 2 * panel <= room && (p == 1 || p < tiles)) pick = p;
+    end
+    return pick;
+  endfunction
+
   function automatic int tile_rows(jm_mm_desc_t mm);
     int t = TILE_MIN;
     int m_pow = 1;
@@ -379,7 +412,8 @@ module tb_seq
   end
 
   // timing stubs of the rate run: a drain takes rows x C / L cycles, a DMA request takes the
-  // latency and then its bytes at the bus width, or less when its rows are short bursts
+  // latency and then its bytes at the bus width, or less when its rows are short bursts with
+  // 64 reads or 32 writes in flight
   bit perf = 0;
   int latency = 200;
   longint acc_busy_until = 0;
@@ -396,7 +430,7 @@ module tb_seq
   function automatic longint request_due(jm_dma_desc_t desc);
     longint bytes = longint'(desc.count1) * longint'(desc.row_bytes);
     longint burst = (desc.row_bytes > 1024) ? 1024 : longint'(desc.row_bytes);
-    longint rate_milli = (64 * burst * 1000) / latency;
+    longint rate_milli = ((desc.store ? 32 : 64) * burst * 1000) / latency;
     longint start;
     longint finish;
     if (rate_milli > cfg::AXI_STRB_W * 1000) rate_milli = cfg::AXI_STRB_W * 1000;
@@ -508,6 +542,32 @@ module tb_seq
     end
   end
 
+  // B requests of each command, a panel request is K rows of up to its N tiles
+  int b_requests[int];
+  int panel_commands = 0;
+
+  function automatic void count_b_request(jm_dma_desc_t desc);
+    int index = int'(desc.job.slot);
+    jm_mm_desc_t mm = cmds[index];
+    longint low = longint'(mm.b_addr);
+    longint high = low + longint'(mm.batch) * longint'(mm.b_batch_stride);
+    int p = panel_tiles(mm, tile_rows(mm));
+    if (!mm.b_mem || longint'(desc.mem_addr) < low || longint'(desc.mem_addr) >= high) return;
+    if (!b_requests.exists(index)) b_requests[index] = 0;
+    b_requests[index]++;
+    if (p != 0 && !mm.b_trans && (int'(desc.count1) != int'(mm.k)
+        || int'(desc.row_bytes) > row_bytes(mm, p * n_tile(mm))))
+      fail($sformatf("B panel request of %0d rows of %0d bytes, expected %0d rows of up to %0d",
+                     desc.count1, desc.row_bytes, mm.k, row_bytes(mm, p * n_tile(mm))));
+  endfunction
+
+  function automatic int b_requests_expected(jm_mm_desc_t mm);
+    int tiles = (int'(mm.n) + n_tile(mm) - 1) / n_tile(mm);
+    int p = panel_tiles(mm, tile_rows(mm));
+    if (!mm.b_mem || p == 0) return -1;
+    return int'(mm.batch) * ((tiles + p - 1) / p);
+  endfunction
+
   // DMA stub, in order, with one injected error response when asked
   jm_dma_desc_t dma_queue[$];
   int dma_wait = 0;
@@ -531,6 +591,8 @@ module tb_seq
           else drained_rows.delete(s);
         end
       end
+      if (seq_dma_desc_valid && seq_dma_desc_ready && !seq_dma_desc.store)
+        count_b_request(seq_dma_desc);
       if (seq_dma_desc_valid && seq_dma_desc_ready) begin
         dma_queue.push_back(seq_dma_desc);
         if (perf) dma_due.push_back(request_due(seq_dma_desc));
@@ -798,6 +860,13 @@ module tb_seq
     if (cur.c_mem && drained_rows.size() != 0)
       fail($sformatf("command %0d left %0d rows of C not stored", index, drained_rows.size()));
     check_c(cur, index);
+    if (b_requests_expected(cur) >= 0) begin
+      panel_commands++;
+      if (!b_requests.exists(index) || b_requests[index] != b_requests_expected(cur))
+        fail($sformatf("command %0d made %0d B panel requests, expected %0d", index,
+                       b_requests.exists(index) ? b_requests[index] : 0,
+                       b_requests_expected(cur)));
+    end
     stored_tiles++;
   endtask
 
@@ -872,15 +941,23 @@ module tb_seq
     burst_commands += count;
   endtask
 
-  // INT8 matmul of size cubed with A and B in memory, at a region of staging_kib at the top of
-  // the scratchpad, or the same size just below it
-  function automatic jm_mm_desc_t rate_command(int index, bit c_in_memory, int size,
+  // INT8 matmul of size cubed with A and B in memory, C in the scratchpad as INT8 or in memory
+  // as INT32 or INT8, at a region of staging_kib at the top of the scratchpad, or the same size
+  // just below it
+  typedef enum int {
+    C_SPAD_INT8,
+    C_MEM_INT32,
+    C_MEM_INT8
+  } rate_c_e;
+
+  function automatic jm_mm_desc_t rate_command(int index, rate_c_e c_kind, int size,
                                                int staging_kib, bit lower);
     jm_mm_desc_t mm = '0;
+    bit c_in_memory = (c_kind != C_SPAD_INT8);
     mm.job.slot = 16'(index);
     mm.a_fmt = FMT_INT8;
     mm.b_fmt = FMT_INT8;
-    mm.out.out_fmt = c_in_memory ? OUT_INT32 : OUT_INT8;
+    mm.out.out_fmt = (c_kind == C_MEM_INT32) ? OUT_INT32 : OUT_INT8;
     mm.a_mem = 1'b1;
     mm.b_mem = 1'b1;
     mm.c_mem = c_in_memory;
@@ -893,7 +970,7 @@ module tb_seq
     mm.c_addr = c_in_memory ? 48'(MEM_BASE + 64'h200_0000) : 48'd0;
     mm.a_stride = 24'(size);
     mm.b_stride = 24'(size);
-    mm.c_stride = 24'(size * (c_in_memory ? 4 : 1));
+    mm.c_stride = 24'(size * out_bytes(mm.out.out_fmt));
     mm.staging_bytes = (SPAD_ADDR_W + 1)'(staging_kib * 1024);
     mm.staging_base = SPAD_ADDR_W'(SPAD - (lower ? 2 : 1) * staging_kib * 1024);
     return mm;
@@ -901,17 +978,19 @@ module tb_seq
 
   // count matmuls back to back, cycles from the first accept to the last done against the
   // array cycles, with every other one in the lower region when apart is set
-  task automatic rate_run(bit c_in_memory, int size, int staging_kib, int count, bit apart);
+  task automatic rate_run(rate_c_e c_kind, int size, int staging_kib, int count, bit apart);
     int start_cycle;
     int start_done = done_count;
     longint ideal = longint'(count) * size * size * size / (R * C);
-    if (!c_in_memory && size * size + staging_kib * 1024 > SPAD) begin
+    string c_text = (c_kind == C_SPAD_INT8) ? "in scratchpad" :
+        (c_kind == C_MEM_INT32) ? "in memory" : "in memory as INT8";
+    if (c_kind == C_SPAD_INT8 && size * size + staging_kib * 1024 > SPAD) begin
       $display("[tb_seq] rate C in scratchpad staging %0d KiB: not run, C does not fit below it",
                staging_kib);
       return;
     end
     for (int i = 0; i < count; i++) begin
-      cmds[4096 + i] = rate_command(4096 + i, c_in_memory, size, staging_kib, apart && i % 2 == 1);
+      cmds[4096 + i] = rate_command(4096 + i, c_kind, size, staging_kib, apart && i % 2 == 1);
       expect_command(cmds[4096+i], 4096 + i);
     end
     start_cycle = cyc + 1;
@@ -925,12 +1004,11 @@ module tb_seq
                      done_count - start_done, count, exp_passes.size(), exp_tiles.size()));
     if (count == 1)
       $display("[tb_seq] rate C %s staging %0d KiB: %0d cycles for %0d array cycles, %0.1f%%",
-               c_in_memory ? "in memory" : "in scratchpad", staging_kib, cyc - start_cycle, ideal,
-               100.0 * ideal / (cyc - start_cycle));
+               c_text, staging_kib, cyc - start_cycle, ideal, 100.0 * ideal / (cyc - start_cycle));
     else
       $display("[tb_seq] rate %0d x %0d cubed back to back, C %s, staging %0d KiB%s: %0d cycles for %0d array cycles, %0.1f%%",
-               count, size, c_in_memory ? "in memory" : "in scratchpad", staging_kib,
-               apart ? " twice" : "", cyc - start_cycle, ideal, 100.0 * ideal / (cyc - start_cycle));
+               count, size, c_text, staging_kib, apart ? " twice" : "", cyc - start_cycle, ideal,
+               100.0 * ideal / (cyc - start_cycle));
     while (!seq_cmd_idle) @(posedge clk);
     exp_passes.delete();
     exp_tiles.delete();
@@ -954,13 +1032,14 @@ module tb_seq
     if ($test$plusargs("rate")) begin
       perf = 1;
       void'($value$plusargs("latency=%d", latency));
-      rate_run(0, 512, SPAD / 4096, 1, 0);
-      rate_run(0, 512, SPAD / 2048, 1, 0);
-      rate_run(1, 512, SPAD / 4096, 1, 0);
-      rate_run(1, 512, SPAD / 2048, 1, 0);
-      rate_run(1, 512, SPAD / 1024 - 1, 1, 0);
-      rate_run(1, 256, SPAD / 2048, 4, 0);
-      rate_run(1, 256, SPAD / 4096, 4, 1);
+      rate_run(C_SPAD_INT8, 512, SPAD / 4096, 1, 0);
+      rate_run(C_SPAD_INT8, 512, SPAD / 2048, 1, 0);
+      rate_run(C_MEM_INT32, 512, SPAD / 4096, 1, 0);
+      rate_run(C_MEM_INT32, 512, SPAD / 2048, 1, 0);
+      rate_run(C_MEM_INT32, 512, SPAD / 1024 - 1, 1, 0);
+      rate_run(C_MEM_INT8, 512, SPAD / 1024 - 1, 1, 0);
+      rate_run(C_MEM_INT32, 256, SPAD / 2048, 4, 0);
+      rate_run(C_MEM_INT32, 256, SPAD / 4096, 4, 1);
       $display("[tb_seq] %0d errors", errors);
       $finish;
     end
@@ -991,8 +1070,8 @@ module tb_seq
              stored_tiles, error_commands, abort_commands);
     $display("[tb_seq] %0d commands back to back, started with buffers held: %0d shared, %0d apart, %0d in overlapping regions, %0d reading before the one ahead was done",
              burst_commands, early_starts[0], early_starts[1], early_starts[2], overlapped);
-    $display("[tb_seq] %0d planned with A resident, %0d shorter tiles, %0d rows read, %0d errors",
-             resident_commands, ramp_tiles, checked_rows, errors);
+    $display("[tb_seq] %0d planned with A resident, %0d with B in panels, %0d shorter tiles, %0d rows read, %0d errors",
+             resident_commands, panel_commands, ramp_tiles, checked_rows, errors);
     if (errors == 0) $display("PASS tb_seq");
     else $display("FAIL tb_seq");
     $finish;
