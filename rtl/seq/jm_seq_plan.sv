@@ -268,7 +268,7 @@ module jm_seq_plan
   logic b_panel_q;
   log_t b_panel_log2_q;
   spad_addr_t b_panel_stride_q;
-  need_t b_panel_bytes_q;
+  spad_addr_t b_panel_size_q;
 
   assign a_and_c = need(
       group_memory & 3'b101, cmd.a_trans, cmd.b_trans, fp4, n_log2_q, c_log2_q, tile_sel_q, group_q
@@ -298,12 +298,12 @@ module jm_seq_plan
       b_panel_q <= 1'b0;
       b_panel_log2_q <= '0;
       b_panel_stride_q <= '0;
-      b_panel_bytes_q <= '0;
+      b_panel_size_q <= '0;
     end else if (valid_q[3]) begin
       b_panel_q <= b_panel_any;
       b_panel_log2_q <= b_panel_pick;
       b_panel_stride_q <= b_panel_stride[b_panel_pick[$clog2(PANELS)-1:0]];
-      b_panel_bytes_q <= b_panel_bytes[b_panel_pick[$clog2(PANELS)-1:0]];
+      b_panel_size_q <= spad_addr_t'(b_panel_bytes[b_panel_pick[$clog2(PANELS)-1:0]]);
     end
   end
 
@@ -323,7 +323,7 @@ module jm_seq_plan
   assign a_size = cmd.a_mem ? spad_addr_t'(1) << ((cmd.a_trans ? group_q : tile_sel_q) + a_log2)
                             : '0;
   assign a_span = resident_q ? spad_addr_t'(a_res_bytes_q) : a_size << 1;
-  assign b_size = !cmd.b_mem ? '0 : b_panel_q ? spad_addr_t'(b_panel_bytes_q) :
+  assign b_size = !cmd.b_mem ? '0 : b_panel_q ? b_panel_size_q :
       spad_addr_t'(1) << ((cmd.b_trans ? n_log2_q : group_q) + b_log2);
   assign c_size = cmd.c_mem ? spad_addr_t'(1) << (tile_sel_q + c_stride_log2) : '0;
 
