@@ -10,7 +10,7 @@ bind jm_mxu_top jm_perf_mon u_perf_mon (
     .feed_act_row_valid   (u_feed.act_row_valid),
     .walk_state           (u_seq.u_walk.state_q),
     .walk_take_blocked_acc(acc_seq_owned[u_seq.u_walk.half_q]),
-    .walk_take_blocked_c  (u_seq.cmd_q.c_mem && (u_seq.c_credit_q == '0)),
+    .walk_take_blocked_c  (u_seq.cmd_q.c_mem && (u_seq.c_credit_q < u_seq.c_credit_units)),
     .walk_tile_blocked    (u_seq.u_walk.state_q == 2'd2 && u_seq.u_walk.pass_last
         && !u_seq.u_walk.tile_room),
     .walk_group_valid     (u_seq.group_valid),

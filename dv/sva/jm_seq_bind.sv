@@ -13,6 +13,7 @@ bind jm_seq jm_seq_dma_chk u_seq_dma_chk (
     .a_take            (a_take),
     .b_take            (b_take),
     .c_credit_take     (c_credit_take),
+    .c_credit_units    (c_credit_units),
     .a_mark_valid      (a_mark_valid),
     .a_mark_room       (a_mark_room),
     .b_mark_valid      (b_mark_valid),

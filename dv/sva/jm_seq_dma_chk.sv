@@ -1,5 +1,6 @@
 module jm_seq_dma_chk
   import jm_pkg::*;
+  import jm_seq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -13,10 +14,11 @@ module jm_seq_dma_chk
 
     input logic [1:0] a_credit_q,
     input logic [1:0] b_credit_q,
-    input logic [1:0] c_credit_q,
+    input c_unit_t    c_credit_q,
     input logic [1:0] a_take,
     input logic       b_take,
     input logic       c_credit_take,
+    input c_unit_t    c_credit_units,
     input logic       a_mark_valid,
     input logic       a_mark_room,
     input logic       b_mark_valid,
@@ -44,15 +46,16 @@ module jm_seq_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) (a_credit_q <= 2'd2) && (b_credit_q <= 2'd2))
   else $error("A or B buffer credit above two");
 
-  assert property (@(posedge clk) disable iff (!rst_n) c_credit_q <= 2'd2)
-  else $error("C buffer credit above two");
+  assert property (@(posedge clk) disable iff (!rst_n) c_credit_q <= c_unit_t'(C_UNITS))
+  else $error("C ring credit above its units");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (a_take <= a_credit_q) && (!b_take || (b_credit_q != '0)))
   else $error("A or B buffer taken with no credit");
 
-  assert property (@(posedge clk) disable iff (!rst_n) c_credit_take |-> (c_credit_q != '0))
-  else $error("C buffer taken with no credit");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_credit_take |-> (c_credit_units != '0) && (c_credit_units <= c_credit_q))
+  else $error("C ring units taken with no credit");
 
   // marks and stores never find their queue full
   assert property (@(posedge clk) disable iff (!rst_n)

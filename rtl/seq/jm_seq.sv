@@ -95,12 +95,12 @@ module jm_seq
   logic slots_free;
   logic [1:0] a_credit_q;
   logic [1:0] b_credit_q;
-  logic [1:0] c_credit_q;
+  c_unit_t c_credit_q;
 
   assign cmd_seq_mm_ready = (state_q == SEQ_IDLE) && !abort;
   assign cmd_accept = cmd_seq_mm_valid && cmd_seq_mm_ready;
   assign slots_free = (a_credit_q == 2'(SLOTS)) && (b_credit_q == 2'(SLOTS))
-      && (c_credit_q == 2'(SLOTS));
+      && (c_credit_q == c_unit_t'(C_UNITS));
 
   // Buffers still held by earlier commands are kept as one span and one layout. A staged
   // command starts at once when its buffers lie outside that span, or when they are exactly the
@@ -258,6 +258,7 @@ module jm_seq
   logic landed;
   logic group_consume;
   logic c_credit_take;
+  c_unit_t c_credit_units;
   logic a_mark_valid;
   logic [1:0] a_mark_count;
   logic b_mark_valid;
@@ -280,8 +281,9 @@ module jm_seq
       .group              (group_head),
       .group_landed       (landed),
       .group_consume      (group_consume),
-      .c_credit_ok        (c_credit_q != '0),
+      .c_credit           (c_credit_q),
       .c_credit_take      (c_credit_take),
+      .c_credit_units     (c_credit_units),
       .seq_acc_take_valid (seq_acc_take_valid),
       .seq_acc_take_half  (seq_acc_take_half),
       .acc_seq_owned      (acc_seq_owned),
@@ -430,6 +432,7 @@ module jm_seq
       request_in.group_last = 1'b0;
       request_in.tile_last = store_group_last;
       request_in.cmd_last = store_head.cmd_last && store_group_last;
+      request_in.c_units = store_head.c_units;
     end
   end
 
@@ -477,11 +480,12 @@ module jm_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c_credit_q <= 2'(SLOTS);
+      c_credit_q <= c_unit_t'(C_UNITS);
     end else if (abort) begin
-      c_credit_q <= 2'(SLOTS);
+      c_credit_q <= c_unit_t'(C_UNITS);
     end else begin
-      c_credit_q <= c_credit_q - 2'(c_credit_take) + 2'(store_done && request_head.tile_last);
+      c_credit_q <= c_credit_q - (c_credit_take ? c_credit_units : '0)
+          + ((store_done && request_head.tile_last) ? request_head.c_units : '0);
     end
   end
 

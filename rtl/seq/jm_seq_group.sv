@@ -246,6 +246,7 @@ module jm_seq_group
     group.c_addr = spad_addr_t'(c_pos_q);
     group.c_mem_addr = c_pos_q;
     group.rows = rows[9:0];
+    group.c_units = c_unit_t'(1) << (height_log2_q + log_t'(C_UNITS_LOG2 - 1) - plan.tile_log2);
     group.n_valid = n_valid;
     group.n0 = cmd.n - n_left_q;
     group.k_left = k_left_q;

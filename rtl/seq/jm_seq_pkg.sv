@@ -5,6 +5,11 @@ package jm_seq_pkg;
   localparam int unsigned LOG_W = 5;
   localparam int unsigned COUNT_W = 24;
 
+  // the two C buffers are one ring of C_UNITS units of T / 16 rows each
+  localparam int unsigned C_UNITS = 32;
+  localparam int unsigned C_UNITS_LOG2 = $clog2(C_UNITS);
+  localparam int unsigned C_UNIT_W = C_UNITS_LOG2 + 1;
+
   // group size that stands for the whole of K when neither A nor B is staged
   localparam logic [LOG_W-1:0] GROUP_LOG2_WHOLE = LOG_W'(DIM_W);
 
@@ -12,6 +17,7 @@ package jm_seq_pkg;
   typedef logic [AXI_ADDR_W-1:0] mem_addr_t;
   typedef logic [DIM_W-1:0] dim_t;
   typedef logic [LOG_W-1:0] log_t;
+  typedef logic [C_UNIT_W-1:0] c_unit_t;
 
   // tile and buffer shape of one command
   typedef struct packed {
@@ -34,6 +40,7 @@ package jm_seq_pkg;
     spad_addr_t a_slot_stride;
     spad_addr_t b_slot_stride;
     spad_addr_t c_slot_stride;
+    log_t c_unit_shift;
   } jm_seq_plan_t;
 
   // one K group of one tile, from the group walk to the pass walk
@@ -53,6 +60,7 @@ package jm_seq_pkg;
     spad_addr_t c_addr;
     mem_addr_t c_mem_addr;
     logic [9:0] rows;
+    c_unit_t c_units;
     dim_t n_valid;
     dim_t n0;
     dim_t k_left;
@@ -69,6 +77,7 @@ package jm_seq_pkg;
     logic [23:0] mem_stride;
     logic [SPAD_ADDR_W:0] row_bytes;
     logic [9:0] rows;
+    c_unit_t c_units;
   } jm_seq_store_t;
 
   // drained tile with its C store
@@ -92,6 +101,7 @@ package jm_seq_pkg;
     logic group_last;
     logic tile_last;
     logic cmd_last;
+    c_unit_t c_units;
   } jm_seq_request_t;
 
 endpackage

@@ -351,6 +351,7 @@ module jm_seq_plan
     plan_next.a_slot_stride = resident_q ? a_res_stride_q : spad_addr_t'(1) << a_log2;
     plan_next.b_slot_stride = b_panel_q ? b_panel_stride_q : spad_addr_t'(1) << b_log2;
     plan_next.c_slot_stride = spad_addr_t'(1) << c_stride_log2;
+    plan_next.c_unit_shift = tile_sel_q - log_t'(C_UNITS_LOG2 - 1) + c_stride_log2;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

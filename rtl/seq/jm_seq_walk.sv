@@ -19,8 +19,9 @@ module jm_seq_walk
     input  logic          group_landed,
     output logic          group_consume,
 
-    input  logic c_credit_ok,
-    output logic c_credit_take,
+    input  c_unit_t c_credit,
+    output logic    c_credit_take,
+    output c_unit_t c_credit_units,
 
     output logic                  seq_acc_take_valid,
     output logic                  seq_acc_take_half,
@@ -50,8 +51,11 @@ module jm_seq_walk
   walk_state_e state_q;
   logic half_q;
   logic tile_half_q;
-  logic c_slot_q;
-  logic tile_c_slot_q;
+  logic [C_UNITS_LOG2-1:0] c_pos_q;
+  spad_addr_t tile_c_addr_q;
+  c_unit_t tile_c_units_q;
+  logic c_wrap;
+  logic [C_UNITS_LOG2-1:0] c_start;
   spad_addr_t a_addr_q;
   spad_addr_t b_addr_q;
   spad_addr_t a_scale_q;
@@ -87,8 +91,15 @@ module jm_seq_walk
   // handshakes
   assign head_ready = group_valid && (!group.staged || group_landed) && !stop && !abort;
   assign group_consume = (state_q == WALK_WAIT) && head_ready && group.staged;
+  // A tile takes the units of its height from the C ring. A tile that would run past the end of
+  // the ring starts again at its base and also holds the units it skipped.
+  assign c_wrap = (c_unit_t'(c_pos_q) + group.c_units > c_unit_t'(C_UNITS));
+  assign c_start = c_wrap ? '0 : c_pos_q;
+  assign c_credit_units = c_wrap ? c_unit_t'(C_UNITS) - c_unit_t'(c_pos_q) + group.c_units :
+      group.c_units;
+
   assign take_fire = (state_q == WALK_TAKE) && !acc_seq_owned[half_q] && !stop && !abort
-      && (!cmd.c_mem || c_credit_ok);
+      && (!cmd.c_mem || c_credit >= c_credit_units);
   assign c_credit_take = take_fire && cmd.c_mem;
   assign seq_acc_take_valid = take_fire;
   assign seq_acc_take_half = half_q;
@@ -134,7 +145,7 @@ module jm_seq_walk
     tile_drain.rows = group.rows;
     tile_drain.n_valid = group.n_valid;
     tile_drain.out = cmd.out;
-    tile_drain.c_addr = cmd.c_mem ? plan.c_slot[tile_c_slot_q] : group.c_addr;
+    tile_drain.c_addr = cmd.c_mem ? tile_c_addr_q : group.c_addr;
     tile_drain.c_stride = cmd.c_mem ? 24'(plan.c_slot_stride) : cmd.c_stride;
     tile_drain.sfu_fn = cmd.sfu_fn;
     tile_drain.vec_addr = cmd.vec_addr;
@@ -147,12 +158,13 @@ module jm_seq_walk
     tile_track.c_mem = cmd.c_mem;
     tile_track.store.job = cmd.job;
     tile_track.store.cmd_last = group.cmd_last;
-    tile_track.store.spad_addr = plan.c_slot[tile_c_slot_q];
+    tile_track.store.spad_addr = tile_c_addr_q;
     tile_track.store.spad_stride = plan.c_slot_stride;
     tile_track.store.mem_addr = group.c_mem_addr;
     tile_track.store.mem_stride = cmd.c_stride;
     tile_track.store.row_bytes = (SPAD_ADDR_W + 1)'(group.n_valid) << plan.c_log2;
     tile_track.store.rows = group.rows;
+    tile_track.store.c_units = tile_c_units_q;
   end
 
   assign tile_push = pass_fire && pass_last;
@@ -233,16 +245,19 @@ module jm_seq_walk
     end
   end
 
-  // C buffer of each tile, in take order, continued across commands that share their buffers
+  // place of each tile in the C ring, in take order, continued across commands that share their
+  // buffers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c_slot_q <= 1'b0;
-      tile_c_slot_q <= 1'b0;
+      c_pos_q <= '0;
+      tile_c_addr_q <= '0;
+      tile_c_units_q <= '0;
     end else if (abort) begin
-      c_slot_q <= 1'b0;
+      c_pos_q <= '0;
     end else if (c_credit_take) begin
-      c_slot_q <= !c_slot_q;
-      tile_c_slot_q <= c_slot_q;
+      c_pos_q <= c_start + C_UNITS_LOG2'(group.c_units);
+      tile_c_addr_q <= plan.c_slot[0] + (spad_addr_t'(c_start) << plan.c_unit_shift);
+      tile_c_units_q <= c_credit_units;
     end
   end
 
