@@ -517,10 +517,14 @@ with every candidate compared in parallel and no division:
    most 8 Kp and B is in the scratchpad or held in panels (step 4).
 3. G is the largest of 1, 2, 4 and 8 with Need(T, G) <= S, or with
    W + Need'(T, G) <= S when A is resident.
-4. B is held for a whole N tile when b_mem is set and two B panels fit
-   beside A and C at T and G. A panel is K rows of max(Nt e, L) bytes, or
-   with b_trans Nt rows of ceil(K e / L) L bytes. The two panels replace the
-   two B buffers and alternate by N tile.
+4. B is held in panels when b_mem is set and two B panels fit beside A
+   and C at T and G. With b_trans a panel is one N tile, Nt rows of
+   ceil(K e / L) L bytes. Otherwise a panel covers P N tiles and is K rows
+   of max(P Nt e, L) bytes, where P is the largest of 4, 2 and 1 for which
+   two panels fit and, for P above 1, P Nt < N. The panels of a batch
+   start at its first N tile and take P N tiles each, the last one fewer
+   when N ends. The two panels replace the two B buffers and alternate by
+   panel.
 
 The buffers are placed from S0 upwards in the order A (two buffers or the
 resident A), B (two buffers or two panels), C0 and C1, each starting where
