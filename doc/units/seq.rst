@@ -38,7 +38,7 @@ A command is planned in six cycles after it is accepted. A pass covers Kp values
    * - 4
      - G, space of A and C beside two B panels
    * - 5
-     - B panels, then slot addresses, row strides and the floor of h
+     - B panels and their width P in N tiles, then slot addresses, row strides and the floor of h
    * - 6
      - plan valid, the group walk may start
 
@@ -82,6 +82,11 @@ A drain takes C / L cycles per row (4 on both builds, with L post-processor lane
 
 Here e is the element size (1/2 byte for E2M1) and o the output element size. The scale addresses move as before: the A scales by h ceil(K/32) per M tile, the B scales by Nt ceil(K/32) per N tile, and both by G Kp / 32 per K group. Batches do not move the scales or the vectors.
 
+B panels
+--------
+
+When B is held in panels, a panel of plain B covers P N tiles (4, 2 or 1, doc/interface.rst). Its rows are min(P Nt, N - n0) e bytes long, so on the large build an INT8 panel of four N tiles is read in bursts of four beats instead of one. 64 one-beat bursts in flight at 200 cycles carry about 0.31 beats per cycle, while bursts of four beats fill the bus. P is kept below the N tile count, so that every batch has at least two panels and the second one is read while the first one is used. The group walk counts the N tiles of the current panel. The first N tile of a panel requests it, each later N tile moves the pass origin by Nt e bytes within the panel, and the last N tile of the panel (or of the batch) releases its credit. With b_trans a panel stays one N tile, because its stored rows are already K e bytes long.
+
 Prefetch requests
 -----------------
 
@@ -111,9 +116,9 @@ Every request is one DMA descriptor of count2 = 1 with the job of the matmul. A 
      - n_valid e bytes for kv rows, or kv e bytes for n_valid rows
      - B buffer of the group
    * - B panel
-     - first group of the first tile of each N tile
+     - first group of the first tile of the first N tile of each panel
      - B[0][n0] of the batch, or stored (n0, 0) with b_trans
-     - n_valid e bytes for K rows, or K e bytes for n_valid rows
+     - min(P Nt, N - n0) e bytes for K rows, or K e bytes for n_valid rows
      - panel of the N tile
    * - C store
      - every row group of a tile, once the post-processor has written its rows
@@ -126,7 +131,7 @@ The memory stride is a_stride, b_stride or c_stride, and the scratchpad stride t
 Passes
 ------
 
-A group is walked once its requests have landed. The first group of a tile waits for its take, which needs ``acc_seq_owned`` of the next half at 0 and, with C in memory, a free C buffer. One pass per cycle can be handed to the feeder.
+A group is walked once its requests have landed. The first group of a tile waits for its take, which needs ``acc_seq_owned`` of the next half at 0 and, with C in memory, the rows of the tile in the C ring. One pass per cycle can be handed to the feeder.
 
 .. list-table::
    :header-rows: 1
@@ -174,26 +179,28 @@ A buffer is reused only after every row of the passes that read it has been laun
      - after the last pass of the group
    * - B panel
      - 2
-     - one per N tile
-     - after the last pass of the N tile
+     - one per panel of P N tiles
+     - after the last pass of the panel's last N tile
    * - C
-     - 2
-     - at the take of a tile
+     - 32 units of T/16 rows
+     - h/T x 16 units at the take of a tile of height h, and the units up to the end of the ring when the tile would run past it
      - when the store of the tile's last row group has completed
 
 A group waits for its requests to land (the last request of a group marks it in the queue of request kinds).
+
+The two C buffers lie back to back and are used as one ring of 2T rows. A tile takes the next h rows of the ring, so tiles shorter than T share a buffer. Each tile starts at a whole unit, and a tile that would cross the end of the ring starts again at the ring's base. With C in memory, INT8 C on the large build is stored in one-beat bursts, of which 32 are in flight, so the store of a 64-row sub-tile takes about 400 cycles after its drain. With one C buffer per tile, the sub-tiles of the first and last N tile of a resident A waited for the C buffer of the sub-tile before last.
 
 A command that stages operands may start while buffers of earlier commands are still held. The sequencer keeps the span from the staging base to the end of the C buffers of every staged command started since all buffers were last free, and the slot addresses of those commands if they are all the same. A new staged command starts at once in either of two cases:
 
 * its buffers lie outside that span, or
 * its A, B and C slots have exactly the same addresses as those held.
 
-Otherwise it starts when every buffer is free. In the second case a buffer passes from one command to the next through its credit. The slot of each kind alternates across commands and is reset only by an abort, so the slot taken next is always the one released first. The check takes one cycle after the plan is valid.
+Otherwise it starts when every buffer is free. In the second case a buffer passes from one command to the next through its credit. The slot of each kind alternates across commands, and the place in the C ring continues across them. Both are reset only by an abort, so the slot or the rows taken next are always those released first. The check takes one cycle after the plan is valid.
 
 Drains and completion
 ---------------------
 
-When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, C address and stride, vec_addr, N and n0) enters a two-entry queue, and a record of the tile enters a four-entry queue. With C in memory the drain names the tile's C buffer, and the tile's store record enters a two-entry store queue in the same cycle. The drain queue head is offered to the accumulator and to the post-processor, each with its own handshake. Each ``vpu_seq_done_valid`` pulse retires one tile record. The command is done with the post-processor done of its last tile, or with C in memory when the store of the last row group of its last tile completes, and ``seq_cmd_done_valid`` follows one cycle later.
+When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, C address and stride, vec_addr, N and n0) enters a two-entry queue, and a record of the tile enters a four-entry queue. With C in memory the drain names the tile's rows in the C ring, and the tile's store record enters a two-entry store queue in the same cycle. The drain queue head is offered to the accumulator and to the post-processor, each with its own handshake. Each ``vpu_seq_done_valid`` pulse retires one tile record. The command is done with the post-processor done of its last tile, or with C in memory when the store of the last row group of its last tile completes, and ``seq_cmd_done_valid`` follows one cycle later.
 
 Row-group stores
 ----------------
@@ -208,13 +215,13 @@ With C in memory the tile is stored in groups of 64 rows while the post-processo
    * - rows
      - min(64, rows - 64 j)
    * - spad_addr
-     - C buffer start plus 64 j times the buffer stride
+     - start of the tile in the C ring plus 64 j times the buffer stride
    * - mem_addr
      - C[m0][n0] plus 64 j c_stride
    * - last group
-     - releases the C buffer when its store completes, and carries the command's end for the last tile
+     - returns the tile's units of the C ring when its store completes, and carries the command's end for the last tile
 
-The group addresses are kept in registers that advance by the stride shifted left by six, so no multiply is needed. A store with an error response ends the command as any other error, and the C buffer of its tile is returned only if the store of the tile's last group completes without an error.
+The group addresses are kept in registers that advance by the stride shifted left by six, so no multiply is needed. A store with an error response ends the command as any other error, and the units of its tile are returned only if the store of the tile's last group completes without an error.
 
 Rate
 ----
