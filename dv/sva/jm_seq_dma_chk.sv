@@ -12,21 +12,21 @@ module jm_seq_dma_chk
     input logic         dma_seq_done_valid,
     input logic         request_valid,
 
-    input logic [1:0] a_credit_q,
-    input logic [1:0] b_credit_q,
-    input c_unit_t    c_credit_q,
-    input logic [1:0] a_take,
-    input logic       b_take,
-    input logic       c_credit_take,
-    input c_unit_t    c_credit_units,
-    input logic       a_mark_valid,
-    input logic       a_mark_room,
-    input logic       b_mark_valid,
-    input logic       b_mark_room,
-    input logic       store_push,
-    input logic       store_room,
-    input logic       group_consume,
-    input logic       landed
+    input logic    [1:0] a_credit_q,
+    input logic    [1:0] b_credit_q,
+    input c_unit_t       c_credit_q,
+    input logic    [1:0] a_take,
+    input logic          b_take,
+    input logic          c_credit_take,
+    input c_unit_t       c_credit_units,
+    input logic          a_mark_valid,
+    input logic          a_mark_room,
+    input logic          b_mark_valid,
+    input logic          b_mark_room,
+    input logic          store_push,
+    input logic          store_room,
+    input logic          group_consume,
+    input logic          landed
 );
 
   // descriptor holds until taken

@@ -46,16 +46,7 @@ module jm_seq
     input  logic      vpu_seq_idle
 );
 
-  localparam int unsigned DRAIN_DEPTH = 2;
-  localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned REQUEST_DEPTH = 8;
-  localparam int unsigned DONE_DEPTH = 2;
-  // C is stored in groups of 64 rows on both builds. Groups of R rows on the small build are
-  // 1 KiB stores that crowd the prefetch out of the DMA queue.
-  localparam int unsigned GROUP_ROWS = 64;
-  localparam int unsigned GROUP_ROWS_LOG2 = $clog2(GROUP_ROWS);
-  localparam int unsigned READY_W = 12;
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
@@ -77,33 +68,22 @@ module jm_seq
 
   assign abort = cmd_eng_abort;
 
-  // queue levels and rooms that the logic does not need
+  // the group queue is read through its valid and ready flags only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(SLOTS+1)-1:0] group_count;
-  logic [$clog2(SLOTS+1)-1:0] a_mark_level;
-  logic [$clog2(SLOTS+1)-1:0] b_mark_level;
-  logic [$clog2(REQUEST_DEPTH+1)-1:0] request_count;
-  logic [$clog2(DRAIN_DEPTH+1)-1:0] drain_count;
-  logic [$clog2(TRACK_DEPTH+1)-1:0] track_count;
-  logic [$clog2(SLOTS+1)-1:0] store_count;
-  logic [$clog2(DONE_DEPTH+1)-1:0] tile_done_count;
-  logic [$clog2(DONE_DEPTH+1)-1:0] dma_done_count;
-  logic a_mark_room;
-  logic b_mark_room;
-  logic store_room;
-  logic tile_done_room;
-  logic dma_done_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // command register and start
   logic cmd_accept;
   logic slots_free;
-  logic [1:0] a_credit_q;
-  logic [1:0] b_credit_q;
-  c_unit_t c_credit_q;
+  logic [1:0] a_credit;
+  logic [1:0] b_credit;
+  c_unit_t c_credit;
 
   assign cmd_seq_mm_ready = (state_q == SEQ_IDLE) && !abort;
   assign cmd_accept = cmd_seq_mm_valid && cmd_seq_mm_ready;
-  assign slots_free = (a_credit_q == 2'(SLOTS)) && (b_credit_q == 2'(SLOTS))
-      && (c_credit_q == c_unit_t'(C_UNITS));
+  assign slots_free = (a_credit == 2'(SLOTS)) && (b_credit == 2'(SLOTS))
+      && (c_credit == c_unit_t'(C_UNITS));
 
   // Buffers still held by earlier commands are kept as one span and one layout. A staged
   // command starts at once when its buffers lie outside that span, or when they are exactly the
@@ -228,8 +208,8 @@ module jm_seq
       .cmd          (cmd_q),
       .plan         (plan),
       .busy         (group_busy),
-      .a_credit     (a_credit_q),
-      .b_credit     (b_credit_q),
+      .a_credit     (a_credit),
+      .b_credit     (b_credit),
       .a_take       (a_take),
       .b_take       (b_take),
       .group_valid  (group_push_valid),
@@ -284,7 +264,7 @@ module jm_seq
       .group              (group_head),
       .group_landed       (landed),
       .group_consume      (group_consume),
-      .c_credit           (c_credit_q),
+      .c_credit           (c_credit),
       .c_credit_take      (c_credit_take),
       .c_credit_units     (c_credit_units),
       .seq_acc_take_valid (seq_acc_take_valid),
@@ -303,81 +283,32 @@ module jm_seq
       .tile_track         (tile_track)
   );
 
-  // staging buffers of A and B come back once every row handed before them was launched
-  typedef struct packed {
-    logic [1:0] count;
-    logic [COUNT_W-1:0] mark;
-  } release_t;
+  // staging buffer credits of A and B, the mark queue rooms are read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic a_mark_room;
+  logic b_mark_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ab_free;
+  logic [COUNT_W-1:0] rows_launched;
 
-  logic [COUNT_W-1:0] rows_launched_q;
-  logic a_mark_head_valid;
-  release_t a_mark_head;
-  logic a_mark_release;
-  logic b_mark_head_valid;
-  logic [COUNT_W-1:0] b_mark_head;
-  logic b_mark_release;
-  logic [COUNT_W-1:0] a_mark_distance;
-  logic [COUNT_W-1:0] b_mark_distance;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rows_launched_q <= '0;
-    end else if (abort) begin
-      rows_launched_q <= '0;
-    end else if (feed_seq_row_launch) begin
-      rows_launched_q <= rows_launched_q + COUNT_W'(1);
-    end
-  end
-
-  jm_fifo #(
-      .T    (release_t),
-      .DEPTH(SLOTS)
-  ) u_a_mark_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (abort),
-      .in_valid (a_mark_valid),
-      .in_ready (a_mark_room),
-      .in_data  ('{count: a_mark_count, mark: mark}),
-      .out_valid(a_mark_head_valid),
-      .out_ready(a_mark_release),
-      .out_data (a_mark_head),
-      .count    (a_mark_level)
+  jm_seq_credit u_credit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .abort              (abort),
+      .a_take             (a_take),
+      .b_take             (b_take),
+      .a_credit           (a_credit),
+      .b_credit           (b_credit),
+      .ab_free            (ab_free),
+      .a_mark_valid       (a_mark_valid),
+      .a_mark_count       (a_mark_count),
+      .a_mark_room        (a_mark_room),
+      .b_mark_valid       (b_mark_valid),
+      .b_mark_room        (b_mark_room),
+      .mark               (mark),
+      .feed_seq_row_launch(feed_seq_row_launch),
+      .rows_launched      (rows_launched)
   );
-
-  jm_fifo #(
-      .T    (logic [COUNT_W-1:0]),
-      .DEPTH(SLOTS)
-  ) u_b_mark_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (abort),
-      .in_valid (b_mark_valid),
-      .in_ready (b_mark_room),
-      .in_data  (mark),
-      .out_valid(b_mark_head_valid),
-      .out_ready(b_mark_release),
-      .out_data (b_mark_head),
-      .count    (b_mark_level)
-  );
-
-  assign a_mark_distance = rows_launched_q - a_mark_head.mark;
-  assign b_mark_distance = rows_launched_q - b_mark_head;
-  assign a_mark_release  = a_mark_head_valid && !a_mark_distance[COUNT_W-1] && !abort;
-  assign b_mark_release  = b_mark_head_valid && !b_mark_distance[COUNT_W-1] && !abort;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_credit_q <= 2'(SLOTS);
-      b_credit_q <= 2'(SLOTS);
-    end else if (abort) begin
-      a_credit_q <= 2'(SLOTS);
-      b_credit_q <= 2'(SLOTS);
-    end else begin
-      a_credit_q <= a_credit_q - a_take + (a_mark_release ? a_mark_head.count : 2'd0);
-      b_credit_q <= b_credit_q - 2'(b_take) + 2'(b_mark_release);
-    end
-  end
 
   // early release of the scratchpad operands
   logic release_room;
@@ -391,356 +322,126 @@ module jm_seq
       .cmd_id            (cmd_q.job.id),
       .pass_handed       (seq_feed_pass_valid && seq_feed_pass_ready),
       .rows_mark         (mark),
-      .rows_launched     (rows_launched_q),
+      .rows_launched     (rows_launched),
       .feed_seq_wt_loaded(feed_seq_wt_loaded),
       .room              (release_room),
       .seq_sb_release    (seq_sb_release)
   );
 
-  // DMA queue, C stores ahead of prefetch
+  // drains and the tiles that wait for their post-processor done
+  logic drain_valid;
+  logic track_valid;
+  logic track_pop;
+  jm_seq_tile_t track_head;
+  logic store_room;
+
+  jm_seq_drain u_drain (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .abort              (abort),
+      .tile_push          (tile_push),
+      .tile_room          (tile_room),
+      .tile_drain         (tile_drain),
+      .tile_track         (tile_track),
+      .store_room         (store_room),
+      .release_room       (release_room),
+      .seq_acc_drain_valid(seq_acc_drain_valid),
+      .seq_acc_drain_ready(seq_acc_drain_ready),
+      .seq_acc_drain      (seq_acc_drain),
+      .seq_vpu_drain_valid(seq_vpu_drain_valid),
+      .seq_vpu_drain_ready(seq_vpu_drain_ready),
+      .seq_vpu_drain      (seq_vpu_drain),
+      .vpu_seq_done_valid (vpu_seq_done_valid),
+      .drain_valid        (drain_valid),
+      .track_valid        (track_valid),
+      .track_pop          (track_pop),
+      .track_head         (track_head)
+  );
+
+  // row-group stores of C and the C buffer credits
+  logic row_written;
+  logic store_busy;
   logic store_valid;
   logic store_pop;
-  logic store_group_last;
-  mem_addr_t store_mem_addr;
-  spad_addr_t store_spad_addr;
-  logic [9:0] store_rows;
-  jm_seq_store_t store_head;
-  logic request_room;
-  logic request_push;
-  jm_seq_request_t request_in;
-  logic request_valid;
-  jm_seq_request_t request_head;
-  logic dma_done;
-  logic store_done;
-
-  // a descriptor on offer keeps its source until taken
-  logic offer_hold_q;
-  logic offer_store_q;
-  logic pick_store;
-
-  assign pick_store = offer_hold_q ? offer_store_q : store_valid;
-  assign seq_dma_desc_valid = (pick_store ? store_valid : fetch_valid) && request_room && !abort;
-  assign request_push = seq_dma_desc_valid && seq_dma_desc_ready;
-  assign store_pop = request_push && pick_store;
-  assign fetch_ready = request_room && seq_dma_desc_ready && !pick_store && !abort;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_hold_q  <= 1'b0;
-      offer_store_q <= 1'b0;
-    end else begin
-      offer_hold_q  <= seq_dma_desc_valid && !seq_dma_desc_ready;
-      offer_store_q <= pick_store;
-    end
-  end
-
-  always_comb begin
-    seq_dma_desc = fetch_desc;
-    request_in = '0;
-    request_in.group_last = fetch_last;
-    if (pick_store) begin
-      seq_dma_desc = '0;
-      seq_dma_desc.job = store_head.job;
-      seq_dma_desc.store = 1'b1;
-      seq_dma_desc.mem_addr = store_mem_addr;
-      seq_dma_desc.spad_addr = store_spad_addr;
-      seq_dma_desc.row_bytes = store_head.row_bytes;
-      seq_dma_desc.count1 = 16'(store_rows);
-      seq_dma_desc.count2 = 16'd1;
-      seq_dma_desc.mem_stride1 = 32'(store_head.mem_stride);
-      seq_dma_desc.spad_stride1 = store_head.spad_stride;
-      request_in.store = 1'b1;
-      request_in.group_last = 1'b0;
-      request_in.tile_last = store_group_last;
-      request_in.cmd_last = store_head.cmd_last && store_group_last;
-      request_in.c_units = store_head.c_units;
-    end
-  end
-
-  jm_fifo #(
-      .T    (jm_seq_request_t),
-      .DEPTH(REQUEST_DEPTH)
-  ) u_request_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (abort),
-      .in_valid (request_push),
-      .in_ready (request_room),
-      .in_data  (request_in),
-      .out_valid(request_valid),
-      .out_ready(dma_done),
-      .out_data (request_head),
-      .count    (request_count)
-  );
-
-  assign dma_done   = dma_seq_done_valid && request_valid && !abort;
-  assign store_done = dma_done && request_head.store && !dma_seq_done.error;
-
-  // landed groups against groups started by the walk
-  logic [2:0] landed_q;
-  logic [2:0] consumed_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      landed_q   <= '0;
-      consumed_q <= '0;
-    end else if (abort) begin
-      landed_q   <= '0;
-      consumed_q <= '0;
-    end else begin
-      if (dma_done && !request_head.store && request_head.group_last && !dma_seq_done.error) begin
-        landed_q <= landed_q + 3'd1;
-      end
-      if (group_consume) begin
-        consumed_q <= consumed_q + 3'd1;
-      end
-    end
-  end
-
-  assign landed = (landed_q != consumed_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c_credit_q <= c_unit_t'(C_UNITS);
-    end else if (abort) begin
-      c_credit_q <= c_unit_t'(C_UNITS);
-    end else begin
-      c_credit_q <= c_credit_q - (c_credit_take ? c_credit_units : '0)
-          + ((store_done && request_head.tile_last) ? request_head.c_units : '0);
-    end
-  end
-
-  // drain queue, forked to the accumulator and the post-processor
-  logic drain_push_ready;
-  logic drain_valid;
-  logic drain_pop;
-  jm_drain_t drain_head;
-  logic drain_acc_sent_q;
-  logic drain_vpu_sent_q;
-  logic drain_acc_fire;
-  logic drain_vpu_fire;
-  logic track_push_ready;
-  logic track_valid;
-  jm_seq_tile_t track_in;
-  jm_seq_tile_t track_head;
-  logic track_pop;
-
-  assign tile_room = drain_push_ready && track_push_ready && (store_room || !tile_track.c_mem)
-      && (release_room || !tile_track.cmd_last);
-
-  jm_fifo #(
-      .T    (jm_drain_t),
-      .DEPTH(DRAIN_DEPTH)
-  ) u_drain_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (abort),
-      .in_valid (tile_push),
-      .in_ready (drain_push_ready),
-      .in_data  (tile_drain),
-      .out_valid(drain_valid),
-      .out_ready(drain_pop),
-      .out_data (drain_head),
-      .count    (drain_count)
-  );
-
-  assign seq_acc_drain_valid = drain_valid && !drain_acc_sent_q && !abort;
-  assign seq_vpu_drain_valid = drain_valid && !drain_vpu_sent_q && !abort;
-  assign seq_acc_drain = drain_head;
-  assign seq_vpu_drain = drain_head;
-  assign drain_acc_fire = seq_acc_drain_valid && seq_acc_drain_ready;
-  assign drain_vpu_fire = seq_vpu_drain_valid && seq_vpu_drain_ready;
-  assign drain_pop = drain_valid && !abort
-      && (drain_acc_sent_q || drain_acc_fire) && (drain_vpu_sent_q || drain_vpu_fire);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_acc_sent_q <= 1'b0;
-      drain_vpu_sent_q <= 1'b0;
-    end else if (abort || drain_pop) begin
-      drain_acc_sent_q <= 1'b0;
-      drain_vpu_sent_q <= 1'b0;
-    end else begin
-      if (drain_acc_fire) begin
-        drain_acc_sent_q <= 1'b1;
-      end
-      if (drain_vpu_fire) begin
-        drain_vpu_sent_q <= 1'b1;
-      end
-    end
-  end
-
-  // tiles waiting for their post-processor done
-  assign track_in.job = tile_track.job;
-  assign track_in.cmd_last = tile_track.cmd_last;
-  assign track_in.c_mem = tile_track.c_mem;
-
-  jm_fifo #(
-      .T    (jm_seq_tile_t),
-      .DEPTH(TRACK_DEPTH)
-  ) u_track_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (abort),
-      .in_valid (tile_push),
-      .in_ready (track_push_ready),
-      .in_data  (track_in),
-      .out_valid(track_valid),
-      .out_ready(track_pop),
-      .out_data (track_head),
-      .count    (track_count)
-  );
-
-  assign track_pop = vpu_seq_done_valid && track_valid && !abort;
-
-  // C tiles held for their stores, at most one per C buffer
-  logic store_tile_valid;
-  logic store_tile_pop;
-
-  jm_fifo #(
-      .T    (jm_seq_store_t),
-      .DEPTH(SLOTS)
-  ) u_store_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (abort),
-      .in_valid (tile_push && tile_track.c_mem),
-      .in_ready (store_room),
-      .in_data  (tile_track.store),
-      .out_valid(store_tile_valid),
-      .out_ready(store_tile_pop),
-      .out_data (store_head),
-      .count    (store_count)
-  );
-
-  // C rows written by the post-processor and not yet stored
-  logic row_written;
-  logic [READY_W-1:0] rows_ready_q;
-  logic [9:0] store_row_q;
-  logic [9:0] store_rows_left;
-  mem_addr_t group_mem_addr_q;
-  spad_addr_t group_spad_addr_q;
+  jm_dma_desc_t store_desc;
+  jm_seq_request_t store_kind;
+  logic c_credit_return;
+  c_unit_t c_return_units;
 
   // rows of a tile with C in the scratchpad are not counted, so they never release a store
   assign row_written = vpu_seq_row_done && track_valid && track_head.c_mem && !abort;
 
-  assign store_rows_left = store_head.rows - store_row_q;
-  assign store_group_last = (store_rows_left <= 10'(GROUP_ROWS));
-  assign store_rows = store_group_last ? store_rows_left : 10'(GROUP_ROWS);
-  assign store_valid = store_tile_valid && (rows_ready_q >= READY_W'(store_rows));
-  assign store_tile_pop = store_pop && store_group_last;
-  assign store_mem_addr = (store_row_q == '0) ? store_head.mem_addr : group_mem_addr_q;
-  assign store_spad_addr = (store_row_q == '0) ? store_head.spad_addr : group_spad_addr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rows_ready_q <= '0;
-      store_row_q <= '0;
-      group_mem_addr_q <= '0;
-      group_spad_addr_q <= '0;
-    end else if (abort) begin
-      rows_ready_q <= '0;
-      store_row_q  <= '0;
-    end else begin
-      rows_ready_q <= rows_ready_q + READY_W'(row_written)
-          - (store_pop ? READY_W'(store_rows) : READY_W'(0));
-      if (store_pop) begin
-        store_row_q <= store_group_last ? 10'd0 : store_row_q + 10'(GROUP_ROWS);
-        group_mem_addr_q <= store_mem_addr
-            + (AXI_ADDR_W'(store_head.mem_stride) << GROUP_ROWS_LOG2);
-        group_spad_addr_q <= store_spad_addr + (store_head.spad_stride << GROUP_ROWS_LOG2);
-      end
-    end
-  end
-
-  // command done, the first error of a job ends it and later reports of that job are dropped
-  logic err_valid_q;
-  jm_job_t err_job_q;
-  logic tile_done_push;
-  logic dma_done_push;
-  jm_done_t tile_done;
-  jm_done_t dma_done_record;
-  logic tile_done_valid;
-  jm_done_t tile_done_head;
-  logic dma_done_valid;
-  jm_done_t dma_done_head;
-
-  always_comb begin
-    tile_done = '0;
-    tile_done.job = track_head.job;
-    tile_done.cause = CAUSE_NONE;
-    dma_done_record = dma_seq_done;
-    if (!dma_seq_done.error) begin
-      dma_done_record.cause = CAUSE_NONE;
-      dma_done_record.addr  = '0;
-    end
-  end
-
-  assign tile_done_push = track_pop && !track_head.c_mem && track_head.cmd_last
-      && !(err_valid_q && (track_head.job == err_job_q));
-  assign dma_done_push = dma_done && (dma_seq_done.error || (request_head.store
-      && request_head.cmd_last)) && !(err_valid_q && (dma_seq_done.job == err_job_q));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-      err_job_q   <= '0;
-    end else if (abort) begin
-      err_valid_q <= 1'b0;
-    end else if (dma_done_push && dma_seq_done.error) begin
-      err_valid_q <= 1'b1;
-      err_job_q   <= dma_seq_done.job;
-    end
-  end
-
-  assign stop = err_valid_q;
-
-  jm_fifo #(
-      .T    (jm_done_t),
-      .DEPTH(DONE_DEPTH)
-  ) u_tile_done_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (abort),
-      .in_valid (tile_done_push),
-      .in_ready (tile_done_room),
-      .in_data  (tile_done),
-      .out_valid(tile_done_valid),
-      .out_ready(!abort && !dma_done_valid),
-      .out_data (tile_done_head),
-      .count    (tile_done_count)
+  jm_seq_store u_store (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort          (abort),
+      .tile_push      (tile_push),
+      .tile_track     (tile_track),
+      .store_room     (store_room),
+      .store_busy     (store_busy),
+      .row_written    (row_written),
+      .store_valid    (store_valid),
+      .store_pop      (store_pop),
+      .store_desc     (store_desc),
+      .store_kind     (store_kind),
+      .c_credit_take  (c_credit_take),
+      .c_credit_units (c_credit_units),
+      .c_credit_return(c_credit_return),
+      .c_return_units (c_return_units),
+      .c_credit       (c_credit)
   );
 
-  jm_fifo #(
-      .T    (jm_done_t),
-      .DEPTH(DONE_DEPTH)
-  ) u_dma_done_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (abort),
-      .in_valid (dma_done_push),
-      .in_ready (dma_done_room),
-      .in_data  (dma_done_record),
-      .out_valid(dma_done_valid),
-      .out_ready(!abort),
-      .out_data (dma_done_head),
-      .count    (dma_done_count)
+  // DMA queue and completions
+  logic request_valid;
+  logic dma_done;
+  jm_seq_request_t request_head;
+
+  jm_seq_dma u_dma (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort             (abort),
+      .store_valid       (store_valid),
+      .store_pop         (store_pop),
+      .store_desc        (store_desc),
+      .store_kind        (store_kind),
+      .fetch_valid       (fetch_valid),
+      .fetch_ready       (fetch_ready),
+      .fetch_desc        (fetch_desc),
+      .fetch_last        (fetch_last),
+      .seq_dma_desc_valid(seq_dma_desc_valid),
+      .seq_dma_desc_ready(seq_dma_desc_ready),
+      .seq_dma_desc      (seq_dma_desc),
+      .dma_seq_done_valid(dma_seq_done_valid),
+      .dma_seq_done      (dma_seq_done),
+      .request_valid     (request_valid),
+      .dma_done          (dma_done),
+      .request_head      (request_head),
+      .c_credit_return   (c_credit_return),
+      .c_return_units    (c_return_units),
+      .group_landed      (landed),
+      .group_consume     (group_consume)
   );
 
-  assign seq_cmd_done_valid = (tile_done_valid || dma_done_valid) && !abort;
-  assign seq_cmd_done = dma_done_valid ? dma_done_head : tile_done_head;
+  // command done
+  logic done_busy;
+
+  jm_seq_done u_done (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort             (abort),
+      .track_pop         (track_pop),
+      .track_head        (track_head),
+      .dma_done          (dma_done),
+      .dma_seq_done      (dma_seq_done),
+      .request_head      (request_head),
+      .stop              (stop),
+      .busy              (done_busy),
+      .seq_cmd_done_valid(seq_cmd_done_valid),
+      .seq_cmd_done      (seq_cmd_done)
+  );
 
   assign seq_cmd_idle = (state_q == SEQ_IDLE) && !group_busy && !walk_busy && !group_valid
-      && !drain_valid && !track_valid && !store_tile_valid && !request_valid && !tile_done_valid
-      && !dma_done_valid && (a_credit_q == 2'(SLOTS)) && (b_credit_q == 2'(SLOTS)) && feed_seq_idle
-      && acc_seq_idle
-      && vpu_seq_idle;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_levels;
-  assign unused_levels = ^{group_count, a_mark_level, b_mark_level, request_count, drain_count,
-                           track_count, store_count, tile_done_count, dma_done_count, a_mark_room,
-                           b_mark_room, store_room, tile_done_room, dma_done_room};
-  /* verilator lint_on UNUSEDSIGNAL */
+      && !drain_valid && !track_valid && !store_busy && !request_valid && !done_busy && ab_free
+      && feed_seq_idle && acc_seq_idle && vpu_seq_idle;
 
 endmodule
