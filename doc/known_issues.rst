@@ -118,8 +118,9 @@ Limits of what is built
      - Buffers that overlap in part would need a check per buffer. With
        a resident A, or with the same buffers, the next matmul still
        waits for the credits of the buffers it needs, so on the large
-       build four 256 x 256 x 256 INT8 matmuls from memory reach 63.0% in
-       ``make seq-rate``.
+       build four 256 x 256 x 256 INT8 matmuls from memory reach 59.3% in
+       ``make seq-rate`` (commit f2f419c). Each of them also reads its
+       first B panel of two N tiles before its first pass.
    * - The last N tile of each batch halves its tiles only when a tile
        has more than 8 passes (K > 8 Kp).
      - The 512 cubed INT8 matmul on the large build has 8 passes per
@@ -597,25 +598,40 @@ Targets
        not the target, gives 87.2%, because its drain of four-byte
        results bounds the tiles.
    * - 80% with operands from memory at 200-cycle latency, small build
-     - Met. ``make perf PERF_BUILDS=small`` measured 87.0% (ACTIVE 524,288
-       in 602,926 cycles) on commit dedc307, and 87.2% (601,138 cycles)
-       with the row-group C stores of commit d62d956, for the 512 x 512 x 512 INT8
-       GEMM with A, B and C in memory, INT8 C and the whole scratchpad as
-       staging region (``gemm_512_memory``).
+     - Met. The ``perf_gemm_512_memory`` test of ``make perf``, run alone
+       on the small build, measured 87.6% (ACTIVE 524,288 in 598,274
+       cycles) with the one-beat B panels of commit aac8947 and 92.9%
+       (564,640 cycles) with the B panels of four N tiles of commit
+       6e2ec4f, for the 512 x 512 x 512 INT8 GEMM with A, B and C in
+       memory, INT8 C and the whole scratchpad as staging region
+       (``gemm_512_memory``). The C ring (commit f2f419c) and the split
+       of ``jm_seq`` (commit 2b39388) pass ``make test-seq`` but have not
+       been run at the top level, neither by ``make perf`` nor by ``make
+       test-top``. ``make seq-rate`` estimates 93.6% for the C ring.
    * - 80% with operands from memory at 200-cycle latency, large build
-     - Missed. ``make perf PERF_BUILDS=large`` measured 73.0% (ACTIVE
-       32,768 in 44,883 cycles) on commit 1b764d8 for
-       ``gemm_512_memory`` (A, B and C in memory, INT8 C, a 1,023 KiB
-       staging region). Two designs were measured against it: the
-       sequencer with a resident A, B panels and whole-tile C stores, and
-       the same with C stored in 64-row groups behind the drain (commit
-       d62d956). ``make seq-rate`` estimates 89.4% for that schedule
-       against timing stand-ins (doc/units/seq.rst), so about 8,000
-       cycles are lost outside what the stand-ins model: the real DMA
-       and scratchpad arbitration behind the first A and B panels, and
-       the prefetch of 64-byte B rows, are the likely places. It estimates
-       49% with a 256 KiB region, where A cannot stay resident, and on
-       the small build 57% to 60% with 64 or 128 KiB.
+     - Not measured since the schedule changed, so it counts as a miss.
+       ``make perf PERF_BUILDS=large`` measured 73.0% (ACTIVE 32,768 in
+       44,883 cycles) on commit 1b764d8 for ``gemm_512_memory`` (A, B and
+       C in memory, INT8 C, a 1,023 KiB staging region), with one-beat B
+       panels and one C buffer per tile. Since then B panels span four N
+       tiles (commit 6e2ec4f) and the two C buffers form one ring (commit
+       f2f419c). ``make seq-rate`` estimates 90.3% for that schedule at
+       commit f2f419c, against 89.4% for the earlier one, which the block
+       missed by about 8,000 cycles. The large top-level build with the
+       busy-cycle breakdown of ``make perf`` has not been run, so the
+       share of those 8,000 cycles that the new schedule recovers is not
+       known. On the small build the block and the stand-ins agree
+       within 1% for both schedules (doc/units/seq.rst). The stand-ins
+       estimate 49% with a 256 KiB region, where A cannot stay resident,
+       and on the small build 56% to 61% with 64 or 128 KiB.
+   * - The first pass of a matmul with B panels waits for its first
+       panel.
+     - A panel of four N tiles is 128 KiB for a 512 x 512 x 512 INT8
+       matmul on the large build. With A resident the first pass waits
+       for it and for A rows 0 to 63, about 2,700 cycles at one beat per
+       cycle. A narrower first panel would start sooner, but the panel of
+       the second N tile must then be read during the first N tile,
+       while A already fills the bus.
    * - 90% on a reduced 256 x 128 x 256 INT8 GEMM with INT32 C, small
        build (not the target)
      - 96.3% (ACTIVE 32,768 in 34,016 cycles of the matmul alone),

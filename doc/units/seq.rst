@@ -9,15 +9,25 @@ The sequencer (``jm_seq``) expands one decoded matmul into accumulator tiles, K 
    * - Module
      - Contents
    * - ``jm_seq``
-     - command register, staging buffer credits, DMA queue and completions, drain and tile queues, row-group stores of C, command done
+     - command register, start check against held buffers, connections
    * - ``jm_seq_plan``
      - tile height T, resident A, group size, B panels and buffer placement, five pipeline stages
    * - ``jm_seq_group``
      - loop nest down to K groups, prefetch requests, group records
    * - ``jm_seq_walk``
      - takes, passes of each group, drains, staging buffer release marks
+   * - ``jm_seq_credit``
+     - launched rows, release marks and credits of the A and B staging buffers
    * - ``jm_seq_release``
      - scoreboard releases of A, B and their scales before the matmul completes
+   * - ``jm_seq_drain``
+     - drain queue forked to the accumulator and the post-processor, tiles waiting for their post-processor done
+   * - ``jm_seq_store``
+     - C tiles held for their stores, row-group store descriptors, units of the C ring
+   * - ``jm_seq_dma``
+     - DMA queue with C stores ahead of prefetch, kinds of the descriptors in flight, landed groups
+   * - ``jm_seq_done``
+     - command done, first error of a job
    * - ``jm_seq_pkg``
      - plan, group, store and tracking records
 
@@ -248,9 +258,9 @@ The group addresses are kept in registers that advance by the stride shifted lef
 Rate
 ----
 
-``make seq-rate`` runs the 512 x 512 x 512 INT8 matmul with A and B in memory on both builds against timing stand-ins: a drain of rows x C / L cycles whose rows are reported one by one as they finish, and a memory of 200 cycles latency whose reads and writes each move the bus width per cycle, or less for rows shorter than 1 KiB (64 bursts in flight), one request after another. It then runs four 256 x 256 x 256 INT8 matmuls with A, B and C in memory back to back, once in one staging region and once alternating between two regions of half the size. These are estimates of the sequencer's schedule, not measurements of the block. The small build's scratchpad cannot hold C in INT8 below a staging region, so those rows are not run.
+``make seq-rate`` runs the 512 x 512 x 512 INT8 matmul with A and B in memory on both builds against timing stand-ins: a drain of rows x C / L cycles whose rows are reported one by one as they finish, and a memory of 200 cycles latency whose reads and writes each move the bus width per cycle, or less for rows shorter than 1 KiB (64 reads or 32 writes in flight), one request after another. It then runs four 256 x 256 x 256 INT8 matmuls with A, B and C in memory back to back, once in one staging region and once alternating between two regions of half the size. These are estimates of the sequencer's schedule, not measurements of the block. The small build's scratchpad cannot hold C in INT8 below a staging region, so those rows are not run. The rows with INT8 C in memory and the whole scratchpad as staging region are the configuration of ``gemm_512_memory`` in ``make perf``.
 
-The table was measured at commit b79cc29, where tiles were halved from 8 passes per tile. The large build's 512 cubed matmul has exactly 8 passes per tile, so under the current rule its rows follow the schedule of commit 9e084a5, which gave 66,284, 36,205, 65,718, 36,663 and 36,663 cycles for the five large 512 cubed rows in table order. ``make seq-rate`` has not been run again since the rule changed.
+The table was measured at commit f2f419c, with B panels of up to four N tiles and the C ring.
 
 .. list-table::
    :header-rows: 1
@@ -265,80 +275,117 @@ The table was measured at commit b79cc29, where tiles were halved from 8 passes 
      - 512 cubed
      - scratchpad, INT8
      - 256 KiB
-     - 65,539
-     - 50.0%
+     - 59,887
+     - 54.7%
    * - large
      - 512 cubed
      - scratchpad, INT8
      - 512 KiB
-     - 36,207
-     - 90.5%
+     - 35,567
+     - 92.1%
    * - large
      - 512 cubed
      - memory, INT32
      - 256 KiB
-     - 65,997
-     - 49.7%
+     - 66,297
+     - 49.4%
    * - large
      - 512 cubed
      - memory, INT32
      - 512 KiB
-     - 36,665
-     - 89.4%
+     - 35,721
+     - 91.7%
    * - large
      - 512 cubed
      - memory, INT32
      - 1,023 KiB
-     - 36,665
-     - 89.4%
+     - 36,281
+     - 90.3%
+   * - large
+     - 512 cubed
+     - memory, INT8
+     - 1,023 KiB
+     - 36,281
+     - 90.3%
    * - large
      - 4 x 256 cubed
      - memory, INT32
      - 512 KiB
-     - 26,013
-     - 63.0%
+     - 27,617
+     - 59.3%
    * - large
      - 4 x 256 cubed
      - memory, INT32
      - 2 x 256 KiB
-     - 26,497
-     - 61.8%
+     - 29,277
+     - 56.0%
    * - small
      - 512 cubed
      - memory, INT32
      - 64 KiB
-     - 928,899
+     - 928,971
      - 56.4%
    * - small
      - 512 cubed
      - memory, INT32
      - 128 KiB
-     - 882,064
-     - 59.4%
+     - 857,034
+     - 61.2%
    * - small
      - 512 cubed
      - memory, INT32
      - 255 KiB
-     - 593,412
-     - 88.4%
+     - 569,484
+     - 92.1%
+   * - small
+     - 512 cubed
+     - memory, INT8
+     - 255 KiB
+     - 560,267
+     - 93.6%
    * - small
      - 4 x 256 cubed
      - memory, INT32
      - 128 KiB
-     - 280,422
-     - 93.5%
+     - 278,902
+     - 94.0%
    * - small
      - 4 x 256 cubed
      - memory, INT32
      - 2 x 64 KiB
-     - 471,721
-     - 55.6%
+     - 448,609
+     - 58.4%
 
-With C in memory the large build gains about 1,400 cycles from row-group stores. When each tile was stored whole after its done, the same target gave 86.0% and 85.3% at 512 and 1,023 KiB with a stand-in that reported the done as the drain began. On the small build, groups of 16 rows gave 81.5% at 255 KiB and whole-tile stores 88.1%, which is why both builds store 64 rows at a time.
+Against the schedule of commit 9e084a5 (one-beat B panels, one C buffer per tile, 64 writes in flight in the stand-in), the large build's 1,023 KiB row with INT32 C moved from 89.4% to 90.3% although the stand-in's writes are now half as fast, and the small build's 255 KiB row from 88.4% to 92.1%. The back-to-back rows on the large build lost 2% to 6% (63.0% and 61.8% before). A 256-column matmul has four N tiles, so its panels are two N tiles wide, and each command's first panel is twice as long to read before its first pass. With a resident A the next command still waits for both A credits, so every command pays that start.
 
-The halved tiles of the last N tile move the 512 cubed figures by 0.6% or less against the sequencer without them (commit 9e084a5). With a resident A the large build already ran its last N tile in T_MIN tiles, and on the small build the saving of about 1,500 cycles at the end is 0.3% of a run bound by memory. Where A is streamed, each added tile reads B again. The small build's 64 KiB and 128 KiB rows and the large build's 256 KiB row with C in memory lost 0.2% to 0.4%, and the large build's 256 KiB row with C in the scratchpad gained 0.6%. Before commands could start with buffers held (commit ea85d45), the back-to-back rows gave 59.7% (27,464 cycles) in both cases on the large build, and 93.1% (281,480 cycles) and 55.5% (472,660 cycles) on the small build. With a resident A the next command still waits for both A credits, so on the large build it starts reading only after the last row of the one before has been launched.
+On the small build the block measured 92.9% with the panels of commit 6e2ec4f (below), against 93.6% that the stand-ins estimate with the C ring added. The ring changes the small build's schedule for this matmul only in the halved tiles of its last N tile, because A is streamed and every other tile is 512 rows high. The large build has not been measured with this schedule (doc/known_issues.rst). With panels of four N tiles the first pass of the large build waits for A rows 0 to 63 and a whole first panel (32 KiB and 128 KiB), about 2,700 cycles at one beat per cycle. The first N tile then reads the rest of A at the rate the array consumes it.
 
-On the large build A stays resident only from 512 KiB. With 256 KiB it is streamed once per N tile in rows of G Kp bytes, which the 64 reads in flight at 200 cycles cannot carry at the array's rate. About 2,300 of the large build's lost cycles lie before the first pass, where the first B panel of 64-byte rows arrives at about 20 bytes per cycle, and about 1,300 between the first and second N tile, where the second panel is queued behind the A rows of the first N tile. On the small build A is never resident for this matmul, and the 255 KiB region reaches G = 8, whose 128-byte rows keep the 16-byte bus full.
+Measured in the block
+---------------------
+
+``make perf`` prints where the busy cycles of ``gemm_512_memory`` go (dv/tests/README.rst). On the small build the causes other than ``group not landed`` stay below 0.3% each, in both schedules, so the block waits only on its operand reads. The one-beat B panel bursts of the earlier schedule left 11.8% of the cycles waiting for a group, and the four-beat bursts halve that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Schedule (commit)
+     - Cycles
+     - Group not landed
+     - Read bursts (count x beats)
+     - Array cycles / cycles
+   * - small
+     - one-beat B panels (aac8947)
+     - 598,274
+     - 70,407
+     - 65,536 x 8, 16,384 x 1
+     - 87.6%
+   * - small
+     - B panels of four N tiles (6e2ec4f)
+     - 564,640
+     - 35,806
+     - 65,536 x 8, 4,096 x 4
+     - 92.9%
 
 Errors and abort
 ----------------
