@@ -598,16 +598,16 @@ Targets
        not the target, gives 87.2%, because its drain of four-byte
        results bounds the tiles.
    * - 80% with operands from memory at 200-cycle latency, small build
-     - Met. The ``perf_gemm_512_memory`` test of ``make perf``, run alone
-       on the small build, measured 87.6% (ACTIVE 524,288 in 598,274
-       cycles) with the one-beat B panels of commit aac8947 and 92.9%
-       (564,640 cycles) with the B panels of four N tiles of commit
-       6e2ec4f, for the 512 x 512 x 512 INT8 GEMM with A, B and C in
-       memory, INT8 C and the whole scratchpad as staging region
-       (``gemm_512_memory``). The C ring (commit f2f419c) and the split
-       of ``jm_seq`` (commit 2b39388) pass ``make test-seq`` but have not
-       been run at the top level, neither by ``make perf`` nor by ``make
-       test-top``. ``make seq-rate`` estimates 93.6% for the C ring.
+     - Met. ``make perf PERF_BUILDS=small`` measured 92.9% (ACTIVE
+       524,288 in 564,640 cycles) on commit 74331bd, with B panels of four
+       N tiles and the C ring, for the 512 x 512 x 512 INT8 GEMM with A,
+       B and C in memory, INT8 C and the whole scratchpad as staging
+       region (``gemm_512_memory``). Its ``perf_gemm_512_memory`` test
+       run alone gave 87.6% (598,274 cycles) with the one-beat B panels
+       of commit aac8947. ``make seq-rate`` estimates 93.6%. The merge of
+       the operand release and the split of ``jm_seq`` (commit 2b39388)
+       pass ``make test-seq`` but have not been run at the top level,
+       neither by ``make perf`` nor by ``make test-top``.
    * - 80% with operands from memory at 200-cycle latency, large build
      - Not measured since the schedule changed, so it counts as a miss.
        ``make perf PERF_BUILDS=large`` measured 73.0% (ACTIVE 32,768 in
