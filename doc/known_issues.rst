@@ -587,8 +587,8 @@ Targets
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
        512 KiB of operands. ``make perf`` prints it as a miss. Beside it,
-       ``make perf PERF_BUILDS=small`` measured 94.7% (ACTIVE 524,288 in
-       553,580 cycles) on commit dedc307 for the same GEMM streamed from
+       ``make perf PERF_BUILDS=small`` measured 95.4% (ACTIVE 524,288 in
+       549,761 cycles) on commit 74331bd for the same GEMM streamed from
        memory at 1-cycle latency (``gemm_512_streamed``), which is not the
        in-scratchpad figure.
    * - 90% in scratchpad, large build
