@@ -9,15 +9,25 @@ The sequencer (``jm_seq``) expands one decoded matmul into accumulator tiles, K 
    * - Module
      - Contents
    * - ``jm_seq``
-     - command register, staging buffer credits, DMA queue and completions, drain and tile queues, row-group stores of C, command done
+     - command register, start check against held buffers, connections
    * - ``jm_seq_plan``
      - tile height T, resident A, group size, B panels and buffer placement, five pipeline stages
    * - ``jm_seq_group``
      - loop nest down to K groups, prefetch requests, group records
    * - ``jm_seq_walk``
      - takes, passes of each group, drains, staging buffer release marks
+   * - ``jm_seq_credit``
+     - launched rows, release marks and credits of the A and B staging buffers
    * - ``jm_seq_release``
      - scoreboard releases of A, B and their scales before the matmul completes
+   * - ``jm_seq_drain``
+     - drain queue forked to the accumulator and the post-processor, tiles waiting for their post-processor done
+   * - ``jm_seq_store``
+     - C tiles held for their stores, row-group store descriptors, units of the C ring
+   * - ``jm_seq_dma``
+     - DMA queue with C stores ahead of prefetch, kinds of the descriptors in flight, landed groups
+   * - ``jm_seq_done``
+     - command done, first error of a job
    * - ``jm_seq_pkg``
      - plan, group, store and tracking records
 
@@ -40,7 +50,7 @@ A command is planned in six cycles after it is accepted. A pass covers Kp values
    * - 4
      - G, space of A and C beside two B panels
    * - 5
-     - B panels, then slot addresses, row strides and the floor of h
+     - B panels and their width P in N tiles, then slot addresses, row strides and the floor of h
    * - 6
      - plan valid, the group walk may start
 
@@ -84,6 +94,11 @@ A drain takes C / L cycles per row (4 on both builds, with L post-processor lane
 
 Here e is the element size (1/2 byte for E2M1) and o the output element size. The scale addresses move as before: the A scales by h ceil(K/32) per M tile, the B scales by Nt ceil(K/32) per N tile, and both by G Kp / 32 per K group. Batches do not move the scales or the vectors.
 
+B panels
+--------
+
+When B is held in panels, a panel of plain B covers P N tiles (4, 2 or 1, doc/interface.rst). Its rows are min(P Nt, N - n0) e bytes long, so on the large build an INT8 panel of four N tiles is read in bursts of four beats instead of one. 64 one-beat bursts in flight at 200 cycles carry about 0.31 beats per cycle, while bursts of four beats fill the bus. P is kept below the N tile count, so that every batch has at least two panels and the second one is read while the first one is used. The group walk counts the N tiles of the current panel. The first N tile of a panel requests it, each later N tile moves the pass origin by Nt e bytes within the panel, and the last N tile of the panel (or of the batch) releases its credit. With b_trans a panel stays one N tile, because its stored rows are already K e bytes long.
+
 Prefetch requests
 -----------------
 
@@ -113,9 +128,9 @@ Every request is one DMA descriptor of count2 = 1 with the job of the matmul. A 
      - n_valid e bytes for kv rows, or kv e bytes for n_valid rows
      - B buffer of the group
    * - B panel
-     - first group of the first tile of each N tile
+     - first group of the first tile of the first N tile of each panel
      - B[0][n0] of the batch, or stored (n0, 0) with b_trans
-     - n_valid e bytes for K rows, or K e bytes for n_valid rows
+     - min(P Nt, N - n0) e bytes for K rows, or K e bytes for n_valid rows
      - panel of the N tile
    * - C store
      - every row group of a tile, once the post-processor has written its rows
@@ -128,7 +143,7 @@ The memory stride is a_stride, b_stride or c_stride, and the scratchpad stride t
 Passes
 ------
 
-A group is walked once its requests have landed. The first group of a tile waits for its take, which needs ``acc_seq_owned`` of the next half at 0 and, with C in memory, a free C buffer. One pass per cycle can be handed to the feeder.
+A group is walked once its requests have landed. The first group of a tile waits for its take, which needs ``acc_seq_owned`` of the next half at 0 and, with C in memory, the rows of the tile in the C ring. One pass per cycle can be handed to the feeder.
 
 .. list-table::
    :header-rows: 1
@@ -176,21 +191,23 @@ A buffer is reused only after every row of the passes that read it has been laun
      - after the last pass of the group
    * - B panel
      - 2
-     - one per N tile
-     - after the last pass of the N tile
+     - one per panel of P N tiles
+     - after the last pass of the panel's last N tile
    * - C
-     - 2
-     - at the take of a tile
+     - 32 units of T/16 rows
+     - h/T x 16 units at the take of a tile of height h, and the units up to the end of the ring when the tile would run past it
      - when the store of the tile's last row group has completed
 
 A group waits for its requests to land (the last request of a group marks it in the queue of request kinds).
+
+The two C buffers lie back to back and are used as one ring of 2T rows. A tile takes the next h rows of the ring, so tiles shorter than T share a buffer. Each tile starts at a whole unit, and a tile that would cross the end of the ring starts again at the ring's base. With C in memory, INT8 C on the large build is stored in one-beat bursts, of which 32 are in flight, so the store of a 64-row sub-tile takes about 400 cycles after its drain. With one C buffer per tile, the sub-tiles of the first and last N tile of a resident A waited for the C buffer of the sub-tile before last.
 
 A command that stages operands may start while buffers of earlier commands are still held. The sequencer keeps the span from the staging base to the end of the C buffers of every staged command started since all buffers were last free, and the slot addresses of those commands if they are all the same. A new staged command starts at once in either of two cases:
 
 * its buffers lie outside that span, or
 * its A, B and C slots have exactly the same addresses as those held.
 
-Otherwise it starts when every buffer is free. In the second case a buffer passes from one command to the next through its credit. The slot of each kind alternates across commands and is reset only by an abort, so the slot taken next is always the one released first. The check takes one cycle after the plan is valid.
+Otherwise it starts when every buffer is free. In the second case a buffer passes from one command to the next through its credit. The slot of each kind alternates across commands, and the place in the C ring continues across them. Both are reset only by an abort, so the slot or the rows taken next are always those released first. The check takes one cycle after the plan is valid.
 
 Operand release
 ---------------
@@ -215,7 +232,7 @@ Both regions are named even when the operand is in memory or unscaled, which fre
 Drains and completion
 ---------------------
 
-When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, C address and stride, vec_addr, N and n0) enters a two-entry queue, and a record of the tile enters a four-entry queue. With C in memory the drain names the tile's C buffer, and the tile's store record enters a two-entry store queue in the same cycle. The drain queue head is offered to the accumulator and to the post-processor, each with its own handshake. Each ``vpu_seq_done_valid`` pulse retires one tile record. The command is done with the post-processor done of its last tile, or with C in memory when the store of the last row group of its last tile completes, and ``seq_cmd_done_valid`` follows one cycle later.
+When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, C address and stride, vec_addr, N and n0) enters a two-entry queue, and a record of the tile enters a four-entry queue. With C in memory the drain names the tile's rows in the C ring, and the tile's store record enters a two-entry store queue in the same cycle. The drain queue head is offered to the accumulator and to the post-processor, each with its own handshake. Each ``vpu_seq_done_valid`` pulse retires one tile record. The command is done with the post-processor done of its last tile, or with C in memory when the store of the last row group of its last tile completes, and ``seq_cmd_done_valid`` follows one cycle later.
 
 Row-group stores
 ----------------
@@ -230,20 +247,20 @@ With C in memory the tile is stored in groups of 64 rows while the post-processo
    * - rows
      - min(64, rows - 64 j)
    * - spad_addr
-     - C buffer start plus 64 j times the buffer stride
+     - start of the tile in the C ring plus 64 j times the buffer stride
    * - mem_addr
      - C[m0][n0] plus 64 j c_stride
    * - last group
-     - releases the C buffer when its store completes, and carries the command's end for the last tile
+     - returns the tile's units of the C ring when its store completes, and carries the command's end for the last tile
 
-The group addresses are kept in registers that advance by the stride shifted left by six, so no multiply is needed. A store with an error response ends the command as any other error, and the C buffer of its tile is returned only if the store of the tile's last group completes without an error.
+The group addresses are kept in registers that advance by the stride shifted left by six, so no multiply is needed. A store with an error response ends the command as any other error, and the units of its tile are returned only if the store of the tile's last group completes without an error.
 
 Rate
 ----
 
-``make seq-rate`` runs the 512 x 512 x 512 INT8 matmul with A and B in memory on both builds against timing stand-ins: a drain of rows x C / L cycles whose rows are reported one by one as they finish, and a memory of 200 cycles latency whose reads and writes each move the bus width per cycle, or less for rows shorter than 1 KiB (64 bursts in flight), one request after another. It then runs four 256 x 256 x 256 INT8 matmuls with A, B and C in memory back to back, once in one staging region and once alternating between two regions of half the size. These are estimates of the sequencer's schedule, not measurements of the block. The small build's scratchpad cannot hold C in INT8 below a staging region, so those rows are not run.
+``make seq-rate`` runs the 512 x 512 x 512 INT8 matmul with A and B in memory on both builds against timing stand-ins: a drain of rows x C / L cycles whose rows are reported one by one as they finish, and a memory of 200 cycles latency whose reads and writes each move the bus width per cycle, or less for rows shorter than 1 KiB (64 reads or 32 writes in flight), one request after another. It then runs four 256 x 256 x 256 INT8 matmuls with A, B and C in memory back to back, once in one staging region and once alternating between two regions of half the size. These are estimates of the sequencer's schedule, not measurements of the block. The small build's scratchpad cannot hold C in INT8 below a staging region, so those rows are not run. The rows with INT8 C in memory and the whole scratchpad as staging region are the configuration of ``gemm_512_memory`` in ``make perf``.
 
-The table was measured at commit b79cc29, where tiles were halved from 8 passes per tile. The large build's 512 cubed matmul has exactly 8 passes per tile, so under the current rule its rows follow the schedule of commit 9e084a5, which gave 66,284, 36,205, 65,718, 36,663 and 36,663 cycles for the five large 512 cubed rows in table order. ``make seq-rate`` has not been run again since the rule changed.
+The table was measured at commit f2f419c, with B panels of up to four N tiles and the C ring.
 
 .. list-table::
    :header-rows: 1
@@ -258,80 +275,117 @@ The table was measured at commit b79cc29, where tiles were halved from 8 passes 
      - 512 cubed
      - scratchpad, INT8
      - 256 KiB
-     - 65,539
-     - 50.0%
+     - 59,887
+     - 54.7%
    * - large
      - 512 cubed
      - scratchpad, INT8
      - 512 KiB
-     - 36,207
-     - 90.5%
+     - 35,567
+     - 92.1%
    * - large
      - 512 cubed
      - memory, INT32
      - 256 KiB
-     - 65,997
-     - 49.7%
+     - 66,297
+     - 49.4%
    * - large
      - 512 cubed
      - memory, INT32
      - 512 KiB
-     - 36,665
-     - 89.4%
+     - 35,721
+     - 91.7%
    * - large
      - 512 cubed
      - memory, INT32
      - 1,023 KiB
-     - 36,665
-     - 89.4%
+     - 36,281
+     - 90.3%
+   * - large
+     - 512 cubed
+     - memory, INT8
+     - 1,023 KiB
+     - 36,281
+     - 90.3%
    * - large
      - 4 x 256 cubed
      - memory, INT32
      - 512 KiB
-     - 26,013
-     - 63.0%
+     - 27,617
+     - 59.3%
    * - large
      - 4 x 256 cubed
      - memory, INT32
      - 2 x 256 KiB
-     - 26,497
-     - 61.8%
+     - 29,277
+     - 56.0%
    * - small
      - 512 cubed
      - memory, INT32
      - 64 KiB
-     - 928,899
+     - 928,971
      - 56.4%
    * - small
      - 512 cubed
      - memory, INT32
      - 128 KiB
-     - 882,064
-     - 59.4%
+     - 857,034
+     - 61.2%
    * - small
      - 512 cubed
      - memory, INT32
      - 255 KiB
-     - 593,412
-     - 88.4%
+     - 569,484
+     - 92.1%
+   * - small
+     - 512 cubed
+     - memory, INT8
+     - 255 KiB
+     - 560,267
+     - 93.6%
    * - small
      - 4 x 256 cubed
      - memory, INT32
      - 128 KiB
-     - 280,422
-     - 93.5%
+     - 278,902
+     - 94.0%
    * - small
      - 4 x 256 cubed
      - memory, INT32
      - 2 x 64 KiB
-     - 471,721
-     - 55.6%
+     - 448,609
+     - 58.4%
 
-With C in memory the large build gains about 1,400 cycles from row-group stores. When each tile was stored whole after its done, the same target gave 86.0% and 85.3% at 512 and 1,023 KiB with a stand-in that reported the done as the drain began. On the small build, groups of 16 rows gave 81.5% at 255 KiB and whole-tile stores 88.1%, which is why both builds store 64 rows at a time.
+Against the schedule of commit 9e084a5 (one-beat B panels, one C buffer per tile, 64 writes in flight in the stand-in), the large build's 1,023 KiB row with INT32 C moved from 89.4% to 90.3% although the stand-in's writes are now half as fast, and the small build's 255 KiB row from 88.4% to 92.1%. The back-to-back rows on the large build lost 2% to 6% (63.0% and 61.8% before). A 256-column matmul has four N tiles, so its panels are two N tiles wide, and each command's first panel is twice as long to read before its first pass. With a resident A the next command still waits for both A credits, so every command pays that start.
 
-The halved tiles of the last N tile move the 512 cubed figures by 0.6% or less against the sequencer without them (commit 9e084a5). With a resident A the large build already ran its last N tile in T_MIN tiles, and on the small build the saving of about 1,500 cycles at the end is 0.3% of a run bound by memory. Where A is streamed, each added tile reads B again. The small build's 64 KiB and 128 KiB rows and the large build's 256 KiB row with C in memory lost 0.2% to 0.4%, and the large build's 256 KiB row with C in the scratchpad gained 0.6%. Before commands could start with buffers held (commit ea85d45), the back-to-back rows gave 59.7% (27,464 cycles) in both cases on the large build, and 93.1% (281,480 cycles) and 55.5% (472,660 cycles) on the small build. With a resident A the next command still waits for both A credits, so on the large build it starts reading only after the last row of the one before has been launched.
+On the small build the block measured 92.9% (below), against 93.6% that the stand-ins estimate. The ring changes the small build's schedule for this matmul only in the halved tiles of its last N tile, because A is streamed and every other tile is 512 rows high. The large build has not been measured with this schedule (doc/known_issues.rst). With panels of four N tiles the first pass of the large build waits for A rows 0 to 63 and a whole first panel (32 KiB and 128 KiB), about 2,700 cycles at one beat per cycle. The first N tile then reads the rest of A at the rate the array consumes it.
 
-On the large build A stays resident only from 512 KiB. With 256 KiB it is streamed once per N tile in rows of G Kp bytes, which the 64 reads in flight at 200 cycles cannot carry at the array's rate. About 2,300 of the large build's lost cycles lie before the first pass, where the first B panel of 64-byte rows arrives at about 20 bytes per cycle, and about 1,300 between the first and second N tile, where the second panel is queued behind the A rows of the first N tile. On the small build A is never resident for this matmul, and the 255 KiB region reaches G = 8, whose 128-byte rows keep the 16-byte bus full.
+Measured in the block
+---------------------
+
+``make perf`` prints where the busy cycles of ``gemm_512_memory`` go (dv/tests/README.rst). The second row below is from ``make perf PERF_BUILDS=small``, the first from its ``perf_gemm_512_memory`` test run alone. The panels without the ring (commit 6e2ec4f) gave the same 564,640 cycles. On the small build the causes other than ``group not landed`` stay below 0.3% each, in both schedules, so the block waits only on its operand reads. The one-beat B panel bursts of the earlier schedule left 11.8% of the cycles waiting for a group, and the four-beat bursts halve that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Schedule (commit)
+     - Cycles
+     - Group not landed
+     - Read bursts (count x beats)
+     - Array cycles / cycles
+   * - small
+     - one-beat B panels (aac8947)
+     - 598,274
+     - 70,407
+     - 65,536 x 8, 16,384 x 1
+     - 87.6%
+   * - small
+     - B panels of four N tiles and the C ring (74331bd)
+     - 564,640
+     - 35,815
+     - 65,536 x 8, 4,096 x 4
+     - 92.9%
 
 Errors and abort
 ----------------
