@@ -130,6 +130,18 @@ Limits of what is built
      - A resident transposed A would need one request of up to 65,536
        stored rows. It is streamed by K groups instead, at the rate that
        its bursts allow.
+   * - The post-processor reads the channel scale and bias vectors of a
+       drain in windows of C columns from n0, whatever n_valid is, so an
+       N tile that ends before C columns reads up to one window past the
+       vector range that the matmul registered.
+     - The bytes past the vector are not used, but the scoreboard does not
+       order them against other commands. ``jm_release_chk`` stops
+       ``cvt_gemm_fp8_outputs`` on the small build (N = 16, FP8 N tiles of
+       C/2 = 8 columns, the tile at n0 = 8 reads line 0x4A, one past its
+       scale vector), so the test is listed in ``known_failures.txt`` and
+       its conversions are not part of CI's pass or fail. The reads
+       should cover only the lines of columns n0 to n0 + n_valid - 1, or
+       decode should register the window.
    * - Staging buffers and a matmul's A and A scales are released by
        counting launched rows (``feed_regs_row_launch``), and B and the
        B scales by counting weight loads (``feed_seq_wt_loaded``).

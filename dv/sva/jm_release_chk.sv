@@ -294,9 +294,9 @@ module jm_release_chk
       ))
       else
         $error(
-            "feeder port %0d %s line %0h of id %0d lies in no held range of its command",
+            "feeder port %0d item %0d (2 is the reader) line %0h of id %0d lies in no held range of its command",
             p,
-            (i == ITEMS - 1) ? "request" : "queued request",
+            i,
             item_line[i],
             pass_id_q[item_slot[i]]
         );
@@ -312,9 +312,9 @@ module jm_release_chk
       ))
       else
         $error(
-            "feeder port %0d %s line %0h reads a staging buffer whose credit was returned",
+            "feeder port %0d item %0d (2 is the reader) line %0h reads a staging buffer whose credit was returned",
             p,
-            (i == ITEMS - 1) ? "request" : "queued request",
+            i,
             item_line[i]
         );
     end
