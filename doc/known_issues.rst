@@ -139,7 +139,9 @@ Limits of what is built
        ``cvt_gemm_fp8_outputs`` on the small build (N = 16, FP8 N tiles of
        C/2 = 8 columns, the tile at n0 = 8 reads line 0x4A, one past its
        scale vector), so the test is listed in ``known_failures.txt`` and
-       its conversions are not part of CI's pass or fail. The reads
+       its conversions are not part of CI's pass or fail. It also stops
+       ``mm_staging_edges`` at a post-processor read of line 0x1808, which
+       has not been traced and is listed the same way. The reads
        should cover only the lines of columns n0 to n0 + n_valid - 1, or
        decode should register the window.
    * - Staging buffers and a matmul's A and A scales are released by
