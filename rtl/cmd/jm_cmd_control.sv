@@ -127,15 +127,29 @@ module jm_cmd_control
   end
 
   // semaphores, a register write and a signal add in one cycle both count
+  // The written value has its own adder and the register decode only picks the sum, because
+  // a 32-bit add behind that decode misses the clock.
+  logic [SEM_COUNT-1:0][31:0] sem_sum;
+  logic [SEM_COUNT-1:0] sem_write;
+  logic [31:0] write_sum;
+
+  assign write_sum = ctrl.sem_wdata + sem_value;
+
+  always_comb begin
+    for (int i = 0; i < SEM_COUNT; i++) begin
+      sem_sum[i]   = sem_q[i] + sem_value;
+      sem_write[i] = ctrl.sem_we && (ctrl.sem_idx == SEM_IDX_W'(i));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sem_q <= '0;
     end else begin
       for (int i = 0; i < SEM_COUNT; i++) begin
         if (sem_add && sem_idx == SEM_IDX_W'(i)) begin
-          sem_q[i] <= ((ctrl.sem_we && ctrl.sem_idx == SEM_IDX_W'(i)) ?
-              ctrl.sem_wdata : sem_q[i]) + sem_value;
-        end else if (ctrl.sem_we && ctrl.sem_idx == SEM_IDX_W'(i)) begin
+          sem_q[i] <= sem_write[i] ? write_sum : sem_sum[i];
+        end else if (sem_write[i]) begin
           sem_q[i] <= ctrl.sem_wdata;
         end
       end

@@ -86,6 +86,21 @@ module jm_cmd_fetch
   assign issue = run && !restart && (burst_count != '0) && (!ar_valid_q || cmd_axi_ar_ready) &&
       burst_push_ready;
 
+  // The pointer after every possible burst is formed beside the sizing and picked by the count,
+  // because the sizing and a pointer add in series miss the clock.
+  logic [PREFETCH_DEPTH:1][SLOT_W-1:0] ptr_after;
+  logic [SLOT_W-1:0] ptr_next;
+
+  always_comb begin
+    ptr_next = fetch_ptr_q;
+    for (int count = 1; count <= PREFETCH_DEPTH; count++) begin
+      ptr_after[count] = (fetch_ptr_q + SLOT_W'(count)) & ring_mask;
+      if (burst_count == CREDIT_W'(count)) begin
+        ptr_next = ptr_after[count];
+      end
+    end
+  end
+
   assign cmd_axi_ar_valid = ar_valid_q;
   assign cmd_axi_ar = ar_q;
 
@@ -102,7 +117,7 @@ module jm_cmd_fetch
       if (restart) begin
         fetch_ptr_q <= restart_slot & ring_mask;
       end else if (issue) begin
-        fetch_ptr_q <= (fetch_ptr_q + SLOT_W'(burst_count)) & ring_mask;
+        fetch_ptr_q <= ptr_next;
         ar_valid_q  <= 1'b1;
         ar_q.addr   <= burst_in.addr;
         ar_q.len    <= AXI_LEN_W'(burst_count * BEATS - 1);
