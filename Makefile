@@ -56,7 +56,7 @@ export PYTHON OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 .PHONY: help lint elab test clean tools venv ci mutants
 
 help:
-	@echo "targets: ci lint elab test mutants test-<unit> formal-<unit> test-top test-top-long venv synth clean"
+	@echo "targets: ci lint elab test mutants test-<unit> formal-<unit> test-top test-top-long venv synth gates clean"
 
 # tools and pinned python packages must be present; a missing one fails the target
 define PY_PIN_CHECK
@@ -102,6 +102,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tests/top.mk
 -include dv/tests/perf.mk
 -include syn/synth.mk
+-include dv/gates/gates.mk
 
 # lint
 .PHONY: lint-large lint-small lint-mutants lint-verilator-small lint-verilator-large-column \
