@@ -160,7 +160,9 @@ The state of every test is in ``dv/tests/README.rst``.
      - make pnr runs units under 40,000 cells whole and the others at
        reduced sizes. make synth is hierarchical with the PE, FP32 adder
        and CORDIC stage synthesized once.
-     - planned: make synth and make pnr
+     - ``make synth``, small top at 69ba53a (2,615,237 cells with its
+       blocks as timing models) and large top at 36dce41; planned: make
+       pnr
    * - DR-12
      - high
      - The small build cannot hold the 512 KiB of operands of the 512 cubed
@@ -176,7 +178,9 @@ The state of every test is in ``dv/tests/README.rst``.
        2.35 ns.
      - One iteration per stage, or two only in the radix-4 redundant form.
      - ``jm_sfu_stage`` holds one iteration (one 48-bit addition per
-       coordinate); planned: make synth timing of the CORDIC stage
+       coordinate). ``make synth`` times the stage alone (0.343 ns slack
+       at 36dce41) and all 73 stages inside ``sfu_lane`` (0.574 ns at
+       69ba53a).
    * - DR-14
      - high
      - A long matmul (command 0) and an independent load (command 1) run

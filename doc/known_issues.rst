@@ -273,7 +273,7 @@ ports. Each row names the commit whose RTL was measured.
      - Cells
      - Area (um2)
    * - PE (``jm_pe``)
-     - ea85d45
+     - 69ba53a
      - 0.402 ns
      - ``left_pe_act`` to ``product_s1``
      - 2,350
@@ -291,7 +291,7 @@ ports. Each row names the commit whose RTL was measured.
      - 12,531
      - 1,706
    * - Reduction column, small
-     - ea85d45
+     - 69ba53a
      - 0.838 ns
      - ``array_colred_psum`` to ``wide_value_s1``
      - 7,697
@@ -303,13 +303,13 @@ ports. Each row names the commit whose RTL was measured.
      - 32,891
      - 6,834
    * - Accumulator slice, small
-     - ea85d45
-     - 0.985 ns
-     - FP32 adder ``align_s2`` to ``add_s3``
-     - 8,745
-     - 3,326
+     - 69ba53a
+     - 0.870 ns
+     - ``late_s2`` to FP32 adder ``swap_s1``
+     - 8,592
+     - 3,312
    * - Special-function lane (``jm_sfu_lane``)
-     - 36dce41
+     - 69ba53a
      - 0.574 ns
      - Argument reduction, ``prep`` to ``prep``
      - 228,656
@@ -321,17 +321,17 @@ ports. Each row names the commit whose RTL was measured.
      - 2,898
      - 353
    * - Scoreboard (``jm_sb``), 26 entries, 3 release ports
-     - c78db7c
+     - 7a429f0
      - 0.284 ns
      - ``unit_sb_release_id`` to ``sb_cmd_reg_ready``
      - 13,172
      - 1,886
    * - Small top, blocks as timing models
-     - 6c90cf9 with the walker of 2b6ed60
-     - -0.142 ns (missed)
-     - ``u_dma.u_rd.u_pack.u_out_fifo.rd_ptr_q`` to ``u_feed.u_act_walk.line_q``
-     - 903,352 outside the blocks
-     - not recorded
+     - 69ba53a
+     - 0.142 ns
+     - ``u_regs.ring_log2_q`` to ``u_cmd.u_fetch.fetch_slot``
+     - 2,615,237 (907,125 outside the blocks)
+     - 448,731
    * - Large top, blocks as timing models
      - 36dce41
      - 0.212 ns
@@ -340,24 +340,83 @@ ports. Each row names the commit whose RTL was measured.
      - 2,583,108
 
 The cells and area of a top include every block instance and the SRAM
-macros. The blocks measured at ea85d45 give the same figures as at
-36dce41. The FP32 adder has changed since (commit bc6e742, shared
-leading-zero count and stage valids) and has not been synthesized
-again.
+macros. The small top and its four blocks were measured by ``make
+build/synth/top_small.sta`` at 69ba53a. The PE, the small reduction
+column and the special-function lane give the same figures there as at
+ea85d45 and 36dce41. The FP32 adder alone and the large-build blocks
+have not been synthesized since commit bc6e742 changed the adder (shared
+leading-zero count and stage valids). The small accumulator slice, which
+contains the adder, is the row above.
 
-The small top missed setup from commit 6c90cf9 on a path from the read
-pointer of the DMA read packer's output FIFO
-(``u_dma.u_rd.u_pack.u_out_fifo.rd_ptr_q``) through the scratchpad
-arbitration into the feeder's walkers. The grant arrives after about
-1.16 ns and enabled every walker's counters in the same cycle. The miss
-was 0.179 ns into the scale walk's block offset, and 0.142 ns into the
-activation walk's line count (``u_feed.u_act_walk.line_q``) once commit
-2b6ed60 had replaced the block offset by the block count. Commit
-dbb216e places a two-entry request queue behind each walker. The walker
-advances while its queue has room, and the reader's ready, which comes
-from the grant, only moves the queue pointers. An empty queue is
-bypassed, so ``make test-feed`` gives the same first-row latency
-(R + 8 cycles) and no bubble on either build. The small top has not yet been timed with the queue, so the row above still gives the best figure of the small top, which misses.
+The small top meets at 69ba53a. Its worst path runs from the ring size
+register of ``jm_regs`` through the burst sizing of ``jm_cmd_fetch``
+(ring mask, slots to the tail and to the ring end, the smallest of four
+counts) into the fetch pointer. The next tightest units are the
+post-processor (0.312 ns, output conversion of lane 1), the sequencer
+(0.385 ns, the held matmul into the plan), the DMA (0.515 ns) and the
+PE array inputs (0.519 ns). The earlier miss of commit 6c90cf9
+(-0.142 ns from ``u_dma.u_rd.u_pack.u_out_fifo.rd_ptr_q`` through the
+scratchpad grant into the feeder's walkers) is closed by the walker
+request queue of commit dbb216e, and the same start point now reaches
+the feeder with 0.556 ns. Commit 5e1142c picks the next fetch pointer
+from sums formed beside the burst sizing, which takes a 16-bit addition
+off the worst path, and the small top has not been timed with it.
+
+Units that the tops synthesize as ordinary logic were also run alone, as
+extra units of the same flow (``make syn_design_X=...
+'syn_params_X=...' 'SYN_UNITS=X' build/synth/X.v`` and ``syn/sta.tcl``
+on the netlist). Every port then carries the 0.52 ns input or output
+delay of the SDC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit alone
+     - Commit
+     - Worst slack
+     - Worst path
+     - Cells
+     - Area (um2)
+   * - Command processor (``jm_cmd``), small
+     - 7a429f0
+     - -0.096 ns (missed)
+     - ``regs_cmd_ctrl`` (semaphore index) to the semaphores
+     - 89,701
+     - 12,781
+   * - Command processor, small
+     - 5e1142c
+     - -0.071 ns (missed)
+     - ``regs_cmd_ctrl`` (semaphore write data) to the semaphores
+     - 90,894
+     - 12,894
+   * - Sequencer (``jm_seq``), small
+     - 7a429f0
+     - 0.181 ns
+     - ``u_group.height_log2_q`` to ``seq_dma_desc`` (row bytes of the
+       prefetch descriptor)
+     - 31,773
+     - 4,245
+
+The command processor misses alone only on paths from
+``regs_cmd_ctrl``, whose bits are flops of ``jm_regs`` (``sem_wdata_q``,
+``ring_log2_q`` and the tail). In the tops they start about 0.45 ns
+earlier than a block's input delay assumes, and the small top times the
+fetch path with 0.142 ns. The flow maps every addition as a carry chain
+of MAJ cells (about 47 ps a bit), so a 32-bit addition takes 1.5 ns and
+does not fit behind a port with 0.52 ns of input delay. At 5e1142c the
+fetch pointer path is -0.036 ns (from -0.081 ns) and the semaphore path
+-0.071 ns. Paths from the block's own flops meet with 0.319 ns or more.
+The tightest of them runs from the read pointer of the decode output
+queue through the issue decision into the semaphore addition, and the
+queue's multiplexer in front of issue is not on any path under 0.3 ns.
+
+The sequencer's worst path alone ends at its DMA descriptor output,
+combinational from the tile height through the row count and the row
+bytes of the prefetch request. Inside the small top the DMA side of it
+meets, with the DMA's worst path at 0.515 ns. The halved-tile and
+held-buffer logic meets with 0.48 ns or more. The large-build sequencer
+(0.078 ns alone on this path before) and the large-build feeder's
+transpose and column buffers were not timed again.
 
 The large top of commit 9e084a5 was not timed. Yosys stopped after 55
 minutes at the flow's memory guard, because the feeder's column buffer
@@ -378,7 +437,10 @@ are covered. Run as extra units of the same flow, the argument
 reduction (``jm_sfu_reduce``) has the same worst path and the rounding
 (``jm_sfu_round``) meets with 0.195 ns on a path from its input port.
 The scoreboard's worst path is combinational from a release port to the
-registration ready, through about 15 cells.
+registration ready, through about 15 cells. Alone, with every release
+port driven, it gives the figures of c78db7c again at 7a429f0. In the
+small top of 69ba53a, where the region-release ports are tied, the
+scoreboard's worst path (0.890 ns) stays inside its table.
 
 Synthesis does not buffer a net that leaves a kept module. The B scale
 valid and bank bits that the feeder broadcasts to the 64 reduction
@@ -429,6 +491,16 @@ Verification
        parameters, because Verilator rebuilds a parameterized hierarchical
        block inside its parent. CI runs the top-level tests and the array
        test on the small build.
+   * - Gate-level simulation of the small top (``make gates``)
+     - Not run. Icarus Verilog took 1,620 s and 2.9 GB to compile the
+       netlist of one special-function lane (228,656 cells) with the
+       cell models of ``make gates``, and 1.1 GB to load it. The small
+       top holds 2,615,237 cells with its block instances, so at the same
+       rate its compile needs about 33 GB, more than the 24 GB of the
+       flow machines. The reset, idle-traffic and INT8 GEMM checks of
+       ``dv/gates/jm_gates_tb.sv`` have therefore not been run on a
+       netlist. A netlist simulation that fits needs a simulator with a
+       smaller footprint per cell or a machine with more memory.
    * - Post-process command on the large build
      - Covered only by ``make test-top-large`` outside CI, which passes
        the conversion, post-process and softmax tests of
