@@ -415,8 +415,13 @@ combinational from the tile height through the row count and the row
 bytes of the prefetch request. Inside the small top the DMA side of it
 meets, with the DMA's worst path at 0.515 ns. The halved-tile and
 held-buffer logic meets with 0.48 ns or more. The large-build sequencer
-(0.078 ns alone on this path before) and the large-build feeder's
-transpose and column buffers were not timed again.
+(0.078 ns alone on this path before) was not timed again. The feeder
+alone (small build) and the large-build transpose buffer
+(``jm_feed_tpose``, 131,072 bits in flops) alone were started as extra
+units and stopped without a result after about 90 minutes in ABC on a
+machine shared with other jobs, so the area and timing of the feeder's
+flop buffers in the large build are not known. The feeder inside the
+small top meets with 0.556 ns.
 
 The large top of commit 9e084a5 was not timed. Yosys stopped after 55
 minutes at the flow's memory guard, because the feeder's column buffer
@@ -500,7 +505,11 @@ Verification
        flow machines. The reset, idle-traffic and INT8 GEMM checks of
        ``dv/gates/jm_gates_tb.sv`` have therefore not been run on a
        netlist. A netlist simulation that fits needs a simulator with a
-       smaller footprint per cell or a machine with more memory.
+       smaller footprint per cell or a machine with more memory. The
+       testbench was compiled and run by Icarus Verilog only against a
+       stand-in top with the netlist's ports, and ``make gates-rtl``,
+       which runs it on the RTL, has not been run to a result, so its
+       stimulus and checks are not yet shown to pass on a working design.
    * - Post-process command on the large build
      - Covered only by ``make test-top-large`` outside CI, which passes
        the conversion, post-process and softmax tests of
