@@ -498,15 +498,11 @@ Verification
        test on the small build.
    * - ``make test-top`` on commit 5e1142c (command processor timing)
      - Run in part. ``make test-ctrl`` passed on both builds (three seeds
-       each), and 96 of the 107 tests of ``top_small.list`` passed,
+       each), and 103 of the 107 tests of ``top_small.list`` passed,
        among them every semaphore, ring and random-ring test. The
-       remaining eleven (``mm_dr7_u8_mem``, ``dr3_error_array_busy``,
-       ``dr18_abort_mid_tile``, ``random_ring_command_errors``,
-       ``random_ring_every_command_errors``, ``mm_staging_edges``,
-       ``mm_staging_trans_edges``, ``mm_mem_tiles``,
-       ``dma_load_stream_64k``, ``dma_store_stream_64k`` and
-       ``dma_load_beside_matmul``) had no result yet, and ``make
-       formal-cmd`` was not run.
+       remaining four (``mm_mem_tiles``, ``dma_load_stream_64k``,
+       ``dma_store_stream_64k`` and ``dma_load_beside_matmul``) had no
+       result yet, and ``make formal-cmd`` was not run.
    * - Gate-level simulation of the small top (``make gates``)
      - Not run. Icarus Verilog took 1,620 s and 2.9 GB to compile the
        netlist of one special-function lane (228,656 cells) with the
