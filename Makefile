@@ -57,7 +57,7 @@ export PYTHON OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 .PHONY: help lint elab test clean tools venv ci mutants
 
 help:
-	@echo "targets: ci lint elab test coverage mutants formal test-<unit> formal-<unit> test-top test-top-long coverage-large venv synth pnr clean"
+	@echo "targets: ci lint elab test coverage mutants formal test-<unit> formal-<unit> test-top test-top-long coverage-large venv synth pnr gates clean"
 
 # tools and pinned python packages must be present; a missing one fails the target
 define PY_PIN_CHECK
@@ -106,6 +106,7 @@ include dv/formal.mk
 -include dv/tests/perf.mk
 -include syn/synth.mk
 -include syn/pnr.mk
+-include dv/gates/gates.mk
 
 # lint
 .PHONY: lint-large lint-small lint-mutants lint-verilator-small lint-verilator-large-column \

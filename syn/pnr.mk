@@ -19,7 +19,7 @@ pnr_params_regs := $(PNR_SMALL)
 pnr_design_sb := jm_sb
 pnr_params_sb := ENTRIES jm_cmd_pkg::SB_ENTRIES RESERVED jm_cmd_pkg::SB_RESERVED \
 	ID_W jm_pkg::CMD_ID_W REGION_W jm_cmd_pkg::REGION_W ADDR_W jm_pkg::SPAD_ADDR_W \
-	RELEASES jm_cmd_pkg::SB_RELEASES
+	RELEASES jm_cmd_pkg::SB_RELEASE_PORTS
 pnr_design_axi_mst := jm_axi_mst
 pnr_params_axi_mst := $(PNR_SMALL)
 pnr_design_pe := jm_pe
