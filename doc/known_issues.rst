@@ -186,11 +186,28 @@ Limits of what is built
        fraction bits. In ``make synth`` the whole lane, with its
        multiplier stages, meets 2.08 ns with 0.574 ns of slack, and a
        single CORDIC stage with 0.343 ns.
-   * - A post-process with chan_scale or bias reads its vector lines again
-       for every row, one scale and one bias line per source line.
-     - The vectors of a post-process row can be far longer than the C
-       words the drain buffers hold. Such a command runs at one half or
-       one third of the beat rate.
+   * - The first row of a post-process with chan_scale or bias reads its
+       vector lines through the one read port beside its source lines. On
+       the large build that row runs at one half (one vector) or one third
+       (both vectors) of the beat rate. A command of 16 rows of 256
+       columns with both vectors therefore takes 0.941 beats per cycle on
+       the large build (``make test-vpu``), and every row after the first
+       one beat per cycle.
+     - The vectors are read once per command, because the scratchpad can
+       change between commands.
+   * - A post-process row whose vectors are longer than the 128 held lines
+       (2,048 columns on the large build, 1,024 on the small build) reads
+       the lines past the 128th again in every row. With both vectors the
+       rows after the first run at 0.969 beats per cycle with 129 lines
+       and 0.500 with 256 lines on the large build, and at 1.000 and 0.800
+       on the small build (``make test-vpu``).
+     - Each vector is held in one RAM of 128 lines. Longer rows would
+       need more macros.
+   * - The held vector lines of the post-processor add 16 RAM macros of
+       128 x 64 bits to the large build and 8 to the small build. The
+       post-processor has not been through ``make synth`` with them.
+     - A flop store of 128 lines per vector would hold 131,072 bits on
+       the large build.
    * - A post-process with normalize spends one extra beat per row.
      - The row value passes through the special-function unit as a
        reciprocal ahead of the row.

@@ -23,7 +23,8 @@ Blocks
    * - ``jm_vpu_vec``
      - channel scale and bias buffers of the drains
    * - ``jm_vpu_src``
-     - source, vector and row-value reader of a post-process command
+     - source, vector and row-value reader of a post-process command, held
+       vector lines
    * - ``jm_vpu_rd``
      - scratchpad read port, request holding register, response owner
    * - ``jm_vpu_issue``
@@ -152,20 +153,31 @@ Post-process command
 --------------------
 
 ``jm_vpu_src`` reads the source rows, the vector lines and the row values
-through one read port into four line queues, and cuts them into beats. With
-normalize, every row starts with one extra beat that carries the row value
-through the special-function unit as a reciprocal. Its result is held as
-1/v for the data beats of that row.
+through one read port into four line queues of 8 lines, and cuts them into
+beats. With normalize, every row starts with one extra beat that carries the
+row value through the special-function unit as a reciprocal. Its result is
+held as 1/v for the data beats of that row.
+
+Every row needs the same scale and bias lines, so the first row also writes
+the first HOLD_LINES (128) lines of each vector into a ``jm_ram_1r1w`` of
+its own. The later rows read those lines from the RAM, one line per cycle
+for each vector, and only lines past the 128th from the scratchpad. A held
+line is read only when every scratchpad read of its vector has returned,
+because the RAM and the scratchpad fill the same line queue and the queue
+must stay in row order. The held lines are dropped at the start of every
+command and at an abort, because the scratchpad can change between
+commands.
 
 .. list-table::
    :header-rows: 1
 
    * - Stream
-     - Lines read
+     - Lines read from the scratchpad
    * - source
      - ceil(cols s_in / line) per row, s_in 4 or 2 bytes
    * - scale, bias
-     - ceil(cols / words per line) per row each
+     - n = ceil(cols / words per line) in the first row, max(0, n - 128) in
+       every later row
    * - row values
      - one per line of row values
 
@@ -215,36 +227,72 @@ The figures below follow from the structure.
    * - Extra cycles with a reduction
      - 1 per 4 beats
      - 0
+   * - Held lines per vector (HOLD_LINES)
+     - 128, or 2,048 columns
+     - 128, or 1,024 columns
+   * - RAM macros of the held lines (128 x 64 bits)
+     - 16
+     - 8
 
 Rates
 -----
 
-``make test-vpu`` measures the post-process rate as the source beats taken
-per cycle between the first and the last beat of one command, with FP32
-input and output and a scratchpad that is always ready. Every row reads
-its scale and bias lines again through the one read port, which takes one
-line per cycle. On the large build a vector line holds the columns of one
-beat, so each vector adds a line read to every beat.
+Every row of a post-process after the first runs at one source beat per
+cycle, with or without chan_scale and bias, as long as each vector of the
+row fits in the 128 held lines (2,048 columns on the large build, 1,024 on
+the small build). The first row reads its vector lines from the scratchpad
+through the same read port as its source lines. On the large build a
+vector line holds the columns of one beat, so that row takes one extra
+line read per beat for each vector. Rows with longer vectors read the lines
+past the 128th again, and the beats that need them wait for the read port.
+On the small build a line holds two beats, so a single re-read line per
+source line still fits in the port's rate. Normalize and the row reductions
+of the large build add the idle cycles given under Sizes.
+
+``make test-vpu`` measures the rate as the source beats taken per cycle
+between the first and the last beat of one command, and again from the
+first beat of the second row, with FP32 input and output and a scratchpad
+that is always ready. It fails when a command whose vectors fit in the held
+lines takes more than one cycle per beat after its first row.
 
 .. list-table::
    :header-rows: 1
 
    * - Command
-     - Large
-     - Small
+     - Large, whole command
+     - Large, after the first row
+     - Small, whole command
+     - Small, after the first row
    * - 16 rows of 16 beats
      - 1.000
      - 1.000
+     - 1.000
+     - 1.000
    * - 16 rows of 16 beats, chan_scale
-     - 0.507
+     - 0.969
+     - 1.000
+     - 1.000
      - 1.000
    * - 16 rows of 16 beats, chan_scale and bias
-     - 0.340
+     - 0.941
+     - 1.000
+     - 1.000
+     - 1.000
+   * - 4 rows of 128 vector lines (2,048 large, 1,024 small columns), chan_scale and bias
      - 0.680
-   * - 4 rows of 2,064 (large) or 1,028 (small) columns, chan_scale and bias
-     - not run
-     - 0.669
-
+     - 1.000
+     - 0.895
+     - 1.000
+   * - 4 rows of 129 vector lines (2,064 large, 1,028 small columns), chan_scale and bias
+     - 0.670
+     - 0.969
+     - 0.895
+     - 1.000
+   * - 3 rows of 256 vector lines (4,096 large, 2,048 small columns), chan_scale and bias
+     - 0.432
+     - 0.500
+     - 0.752
+     - 0.800
 Verification
 ------------
 

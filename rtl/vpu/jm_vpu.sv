@@ -151,7 +151,8 @@ module jm_vpu
   jm_vpu_src #(
       .LANES      (LANES),
       .LINE_BYTES (LINE_BYTES),
-      .LINE_ADDR_W(LINE_ADDR_W)
+      .LINE_ADDR_W(LINE_ADDR_W),
+      .HOLD_LINES (HOLD_LINES)
   ) u_src (
       .clk                 (clk),
       .rst_n               (rst_n),

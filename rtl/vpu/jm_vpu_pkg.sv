@@ -6,6 +6,7 @@ package jm_vpu_pkg;
   localparam int unsigned CVT_LAT = 4;
   localparam int unsigned BEAT_DEPTH = 128;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_DEPTH + 4);
+  localparam int unsigned HOLD_LINES = 128;
   localparam logic [31:0] FP32_ONE = 32'h3F80_0000;
   localparam logic [31:0] FP32_NEG_ZERO = 32'h8000_0000;
 

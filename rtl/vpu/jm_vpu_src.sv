@@ -1,7 +1,8 @@
 module jm_vpu_src #(
     parameter int unsigned LANES = 16,
     parameter int unsigned LINE_BYTES = 64,
-    parameter int unsigned LINE_ADDR_W = 14
+    parameter int unsigned LINE_ADDR_W = 14,
+    parameter int unsigned HOLD_LINES = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,6 +51,8 @@ module jm_vpu_src #(
   localparam int unsigned BEAT_SLOT_W = $clog2(2 * WORDS / LANES);
   localparam int unsigned VEC_SLOTS = WORDS / LANES;
   localparam int unsigned LINE_OFS_W = $clog2(LINE_BYTES);
+  localparam int unsigned HOLD_W = $clog2(HOLD_LINES);
+  localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_LINES + 1);
 
   typedef enum logic [1:0] {
     STREAM_ROW_VALUE = 2'd0,
@@ -59,6 +62,10 @@ module jm_vpu_src #(
   } stream_e;
 
   typedef logic [WORDS-1:0][31:0] line_t;
+
+  function automatic logic is_vector(int unsigned stream);
+    return (stream == 32'(STREAM_SCALE)) || (stream == 32'(STREAM_BIAS));
+  endfunction
 
   // job
   logic active_q;
@@ -84,6 +91,8 @@ module jm_vpu_src #(
   logic [STREAMS-1:0][COUNT_W-1:0] outstanding_q;
   logic [STREAMS-1:0] want;
   logic [STREAMS-1:0] room;
+  logic [STREAMS-1:0] advance;
+  logic [STREAMS-1:0] rsp_here;
   logic [STREAMS-1:0][LINE_ADDR_W-1:0] want_line;
   stream_e pick;
   logic take;
@@ -102,6 +111,16 @@ module jm_vpu_src #(
   logic [$clog2(DEPTH+1)-1:0] id_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // vector lines held for the rows after the first
+  logic [16:0] held_lines;
+  logic [STREAMS-1:0] from_hold;
+  logic [STREAMS-1:0] hold_rd;
+  logic [STREAMS-1:0] hold_wr;
+  logic [STREAMS-1:0] hold_data_valid_q;
+  logic [STREAMS-1:0][HOLD_COUNT_W-1:0] hold_stored_q;
+  line_t [STREAMS-1:0] hold_data;
+  line_t [STREAMS-1:0] fifo_in_data;
+
   // beat side
   logic [16:0] row_q;
   logic [16:0] beat_q;
@@ -119,6 +138,7 @@ module jm_vpu_src #(
   assign vec_lines_per_row = 17'((18'(cols_q) + 18'(WORDS - 1)) >> WORD_W);
   assign row_value_lines = 17'((18'(rows_q) + 18'(row_value_word_start_q) + 18'(WORDS - 1)) >> WORD_W);
   assign beats_per_row = 17'((18'(cols_q) + 18'(LANES - 1)) >> $clog2(LANES));
+  assign held_lines = (vec_lines_per_row < 17'(HOLD_LINES)) ? vec_lines_per_row : 17'(HOLD_LINES);
   assign src_slots = bf16_q ? BEAT_SLOT_W'(2 * WORDS / LANES - 1) : BEAT_SLOT_W'(WORDS / LANES - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,8 +174,14 @@ module jm_vpu_src #(
   // read generators, row values and vectors ahead of the source
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      room[stream] = (32'(outstanding_q[stream]) + 32'(fifo_count[stream]) < DEPTH);
-      want[stream] = active_q && used_q[stream] && !gen_done_q[stream] && room[stream];
+      room[stream] = (32'(outstanding_q[stream]) + 32'(hold_data_valid_q[stream]) +
+                      32'(fifo_count[stream]) < DEPTH);
+      from_hold[stream] = is_vector(stream) && (gen_row_q[stream] != '0) &&
+          (gen_line_q[stream] < 17'(HOLD_LINES));
+      want[stream] = active_q && used_q[stream] && !gen_done_q[stream] && room[stream] &&
+          !from_hold[stream];
+      hold_rd[stream] = active_q && used_q[stream] && !gen_done_q[stream] && room[stream] &&
+          from_hold[stream] && (outstanding_q[stream] == '0);
     end
     want_line[STREAM_ROW_VALUE] = row_value_line_q + LINE_ADDR_W'(gen_line_q[STREAM_ROW_VALUE]);
     want_line[STREAM_SCALE] = scale_line_q + LINE_ADDR_W'(gen_line_q[STREAM_SCALE]);
@@ -173,6 +199,12 @@ module jm_vpu_src #(
   assign rd_line = want_line[pick];
   assign take = rd_valid && rd_ready;
 
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      advance[stream] = (take && pick == stream_e'(stream)) || hold_rd[stream];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_done_q <= '0;
@@ -186,38 +218,29 @@ module jm_vpu_src #(
       gen_row_q <= '0;
       gen_line_q <= '0;
       src_row_line_q <= start_src_line;
-    end else if (take) begin
-      case (pick)
-        STREAM_ROW_VALUE: begin
-          gen_line_q[pick] <= gen_line_q[pick] + 17'd1;
-          if (gen_line_q[pick] + 17'd1 == row_value_lines) begin
-            gen_done_q[pick] <= 1'b1;
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        logic [16:0] lines;
+
+        lines = (stream == 32'(STREAM_SRC)) ? src_lines_per_row : vec_lines_per_row;
+        if (advance[stream] && stream == 32'(STREAM_ROW_VALUE)) begin
+          gen_line_q[stream] <= gen_line_q[stream] + 17'd1;
+          if (gen_line_q[stream] + 17'd1 == row_value_lines) begin
+            gen_done_q[stream] <= 1'b1;
           end
-        end
-        STREAM_SRC: begin
-          if (gen_line_q[pick] + 17'd1 == src_lines_per_row) begin
-            gen_line_q[pick] <= '0;
-            gen_row_q[pick]  <= gen_row_q[pick] + 17'd1;
-            src_row_line_q   <= src_row_line_q + src_stride_q;
-            if (gen_row_q[pick] + 17'd1 == rows_q) begin
-              gen_done_q[pick] <= 1'b1;
-            end
-          end else begin
-            gen_line_q[pick] <= gen_line_q[pick] + 17'd1;
+        end else if (advance[stream] && gen_line_q[stream] + 17'd1 == lines) begin
+          gen_line_q[stream] <= '0;
+          gen_row_q[stream]  <= gen_row_q[stream] + 17'd1;
+          if (stream == 32'(STREAM_SRC)) begin
+            src_row_line_q <= src_row_line_q + src_stride_q;
           end
-        end
-        default: begin
-          if (gen_line_q[pick] + 17'd1 == vec_lines_per_row) begin
-            gen_line_q[pick] <= '0;
-            gen_row_q[pick]  <= gen_row_q[pick] + 17'd1;
-            if (gen_row_q[pick] + 17'd1 == rows_q) begin
-              gen_done_q[pick] <= 1'b1;
-            end
-          end else begin
-            gen_line_q[pick] <= gen_line_q[pick] + 17'd1;
+          if (gen_row_q[stream] + 17'd1 == rows_q) begin
+            gen_done_q[stream] <= 1'b1;
           end
+        end else if (advance[stream]) begin
+          gen_line_q[stream] <= gen_line_q[stream] + 17'd1;
         end
-      endcase
+      end
     end
   end
 
@@ -256,7 +279,56 @@ module jm_vpu_src #(
     end
   end
 
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      rsp_here[stream] = rsp_valid && id_valid && rsp_stream == stream_e'(stream);
+    end
+  end
+
+  // the first row fills the held lines, later rows read them while the scratchpad reads
+  // of their stream have all returned, so the line queue stays in row order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_stored_q <= '0;
+      hold_data_valid_q <= '0;
+    end else if (flush || start) begin
+      hold_stored_q <= '0;
+      hold_data_valid_q <= '0;
+    end else begin
+      hold_data_valid_q <= hold_rd;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (hold_wr[stream]) begin
+          hold_stored_q[stream] <= hold_stored_q[stream] + 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+    if (is_vector(stream)) begin : g_hold
+      assign hold_wr[stream] = rsp_here[stream] && (17'(hold_stored_q[stream]) < held_lines);
+
+      jm_ram_1r1w #(
+          .WIDTH(LINE_BYTES * 8),
+          .DEPTH(HOLD_LINES)
+      ) u_hold (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .rd_en  (hold_rd[stream]),
+          .rd_addr(HOLD_W'(gen_line_q[stream])),
+          .rd_data(hold_data[stream]),
+          .wr_en  (hold_wr[stream]),
+          .wr_addr(HOLD_W'(hold_stored_q[stream])),
+          .wr_data(rsp_data),
+          .wr_mask('1)
+      );
+    end else begin : g_direct
+      assign hold_wr[stream]   = 1'b0;
+      assign hold_data[stream] = '0;
+    end
+
+    assign fifo_in_data[stream] = hold_data_valid_q[stream] ? hold_data[stream] : rsp_data;
+
     jm_fifo #(
         .T    (line_t),
         .DEPTH(DEPTH)
@@ -264,9 +336,9 @@ module jm_vpu_src #(
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (flush),
-        .in_valid (rsp_valid && id_valid && rsp_stream == stream_e'(stream)),
+        .in_valid (rsp_here[stream] || hold_data_valid_q[stream]),
         .in_ready (fifo_in_ready[stream]),
-        .in_data  (rsp_data),
+        .in_data  (fifo_in_data[stream]),
         .out_valid(head_valid[stream]),
         .out_ready(pop[stream]),
         .out_data (head[stream]),
@@ -342,6 +414,6 @@ module jm_vpu_src #(
     end
   end
 
-  assign busy = active_q || (outstanding_q != '0) || (head_valid != '0);
+  assign busy = active_q || (outstanding_q != '0) || (hold_data_valid_q != '0) || (head_valid != '0);
 
 endmodule

@@ -26,8 +26,9 @@ module tb_vpu
   localparam int unsigned LINE_BYTES = jm_spad_line_bytes(BUILD);
   localparam int unsigned LANES = jm_lanes(BUILD);
   localparam int unsigned MAX_COLS = (BUILD == JM_BUILD_LARGE) ? 400 : 160;
-  // rows whose vectors are longer than the 128 lines of a vector cache
-  localparam int unsigned LONG_COLS = 128 * LINE_BYTES / 4 + LANES;
+  // rows whose vectors just fill the 128 held lines, and rows one beat longer
+  localparam int unsigned HOLD_COLS = 128 * LINE_BYTES / 4;
+  localparam int unsigned LONG_COLS = HOLD_COLS + LANES;
   localparam int unsigned SRC_BASE = 0;
   localparam int unsigned DST_BASE = SPAD_BYTES / 4;
   localparam int unsigned VEC_BASE = SPAD_BYTES / 2;
@@ -145,7 +146,9 @@ module tb_vpu
   int unsigned beats_mark = 0;
   longint unsigned cycle = 0;
   longint unsigned first_beat_cycle = 0;
+  longint unsigned second_row_cycle = 0;
   longint unsigned last_beat_cycle = 0;
+  int unsigned row_beats = 0;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
@@ -156,6 +159,7 @@ module tb_vpu
     end
     if (u_dut.src_beat_valid && u_dut.src_beat_ready) begin
       if (beats_total == beats_mark) first_beat_cycle <= cycle;
+      if (beats_total == beats_mark + row_beats) second_row_cycle <= cycle;
       last_beat_cycle <= cycle;
       beats_total <= beats_total + 1;
     end
@@ -367,13 +371,17 @@ module tb_vpu
     return desc;
   endfunction
 
-  // a long command at full scratchpad speed, beats per cycle between its first and last source beat
+  // one command at full scratchpad speed, in source beats per cycle over the whole command and
+  // over the rows after the first, which alone read their vector lines from the scratchpad
   task automatic measure_rate(input string name, input int unsigned rows, input int unsigned cols,
-                              input bit scale, input bit bias);
+                              input bit scale, input bit bias, input bit full_rate);
     jm_pp_desc_t desc;
     int unsigned beats;
     int unsigned cycles;
+    int unsigned later_beats;
+    int unsigned later_cycles;
     int unsigned rate_milli;
+    int unsigned later_milli;
 
     desc = '0;
     desc.job.id = '1;
@@ -389,12 +397,23 @@ module tb_vpu
     desc.dst_addr = SPAD_ADDR_W'(DST_BASE);
     desc.vec_addr = SPAD_ADDR_W'(VEC_BASE);
     fill_inputs(desc, 1'b1);
+    row_beats = (cols + LANES - 1) / LANES;
     run_post(desc, name);
+    row_beats = 0;
     beats = beats_total - beats_mark;
     cycles = int'(last_beat_cycle - first_beat_cycle + 1);
+    later_beats = beats - (cols + LANES - 1) / LANES;
+    later_cycles = int'(last_beat_cycle - second_row_cycle + 1);
     rate_milli = beats * 1000 / cycles;
-    $display("tb_vpu rate %s: %0d beats in %0d cycles, %0d.%03d beats per cycle", name, beats,
-             cycles, rate_milli / 1000, rate_milli % 1000);
+    later_milli = later_beats * 1000 / later_cycles;
+    $display(
+        "tb_vpu rate %s: %0d beats in %0d cycles, %0d.%03d beats per cycle, rows after the first %0d beats in %0d cycles, %0d.%03d beats per cycle",
+        name, beats, cycles, rate_milli / 1000, rate_milli % 1000, later_beats, later_cycles,
+        later_milli / 1000, later_milli % 1000);
+    if (full_rate && later_beats != later_cycles) begin
+      $display("ERROR tb_vpu rate %s: rows after the first below one source beat per cycle", name);
+      errors++;
+    end
   endtask
 
   initial begin
@@ -428,10 +447,13 @@ module tb_vpu
 
     rd_ready_pct = 100;
     wr_ready_pct = 100;
-    measure_rate("plain", 16, LANES * 16, 1'b0, 1'b0);
-    measure_rate("chan_scale", 16, LANES * 16, 1'b1, 1'b0);
-    measure_rate("chan_scale and bias", 16, LANES * 16, 1'b1, 1'b1);
-    measure_rate("chan_scale and bias, long rows", 4, LONG_COLS, 1'b1, 1'b1);
+    measure_rate("plain", 16, LANES * 16, 1'b0, 1'b0, 1'b1);
+    measure_rate("chan_scale", 16, LANES * 16, 1'b1, 1'b0, 1'b1);
+    measure_rate("chan_scale and bias", 16, LANES * 16, 1'b1, 1'b1, 1'b1);
+    measure_rate("chan_scale and bias, rows of 128 vector lines", 4, HOLD_COLS, 1'b1, 1'b1, 1'b1);
+    measure_rate("chan_scale and bias, rows of 129 vector lines", 4, LONG_COLS, 1'b1, 1'b1, 1'b0);
+    measure_rate("chan_scale and bias, rows of 256 vector lines", 3, 2 * HOLD_COLS, 1'b1, 1'b1,
+                 1'b0);
 
     if (errors == 0) begin
       $display("tb_vpu %0d commands, %0d bytes written, %0d compared bytes left undefined, PASSED",
