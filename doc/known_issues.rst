@@ -93,15 +93,14 @@ Limits of what is built
        write errors are not explored, and an error drain with a younger
        command still in its engine is beyond the bound. ``jm_cmd_chk``
        asserts the same properties in every simulation.
-   * - A ring of short commands is issued at most one command every two
-       cycles on the large build and one every four cycles on the small
-       build (``make test-ctrl``, issue rate, and ``make test-top``,
-       ``cmd_rate_waits``).
-     - Decode takes one command per cycle, but records are written every
-       second cycle. ``jm_cmd_write`` starts a write only once the W beat
-       of the one before is taken, and the AXI master takes that beat one
-       cycle after its AW. Retirement holds issue to the record rate. On
-       the small build a command is also fetched in four beats.
+   * - Completion records are written at one per cycle only while the
+       memory answers a record in the cycle after its W beat. With one
+       cycle of memory latency a ring of short commands retires at
+       1.24 cycles per command on the large build (``make
+       test-ctrl``, issue rate).
+     - At most four record writes may be outstanding, and with the
+       register slices of the AXI master on AW, W and B a record returns
+       four cycles after its address handshake at the earliest.
    * - The output queue of decode puts a two-way multiplexer, selected by
        a flop, in front of the issue logic.
      - Neither ``jm_cmd`` nor a top has been synthesized since this

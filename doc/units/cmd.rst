@@ -15,7 +15,7 @@ The command processor (``jm_cmd``) fetches commands from the ring, decodes them,
    * - ``jm_cmd_retire``
      - retirement queue, record and signal write requests
    * - ``jm_cmd_fetch``
-     - ring reads, prefetch buffer of PREFETCH_DEPTH (4) commands
+     - ring reads, prefetch buffer of PREFETCH_DEPTH (8) commands
    * - ``jm_cmd_decode``
      - decode pipeline, extent products and sums, output queue of two commands
    * - ``jm_cmd_decode_fields``
@@ -27,7 +27,7 @@ The command processor (``jm_cmd``) fetches commands from the ring, decodes them,
    * - ``jm_cmd_queue``
      - ring-order queue of one engine with its descriptor register
    * - ``jm_cmd_write``
-     - record and signal writes, RECORD_DEPTH (4) outstanding
+     - record and signal writes, a stage of RECORD_STAGE (2) requests, RECORD_DEPTH (4) outstanding
    * - ``jm_cmd_pkg``
      - depths, range, queue, decode stage and control state types
 
@@ -38,7 +38,7 @@ Decode is a pipeline of four register stages followed by an output queue of two 
 
 All four stages move together while the queue has room or the last stage is empty. This condition is taken from flops only, so the issue decision never reaches the prefetch buffer in the same cycle, and issue itself moves only the read pointer and count of the queue. Decode therefore takes one command per cycle for as long as issue takes one per cycle. When the queue is full and the last stage holds a command, the whole pipeline waits, empty stages included. A restart empties the stages and the queue.
 
-A ring of short commands is not limited by decode. On the small build fetch reads a command in four beats of the 128-bit bus, and on both builds the record writer starts one record every two cycles, which holds retirement, and so issue, to the same rate.
+A ring of short commands is not limited by decode. Fetch reserves buffer space for up to PREFETCH_DEPTH (8) commands, which covers the six cycles from a read request to the command's departure from the buffer, so on the large build a ring of short commands is fetched, issued and retired at one command per cycle. On the small build fetch reads a command in four beats of the 128-bit bus, which sets the rate to one command every four cycles.
 
 .. list-table::
    :header-rows: 1
@@ -47,18 +47,24 @@ A ring of short commands is not limited by decode. On the small build fetch read
      - Ring
      - Build
      - Cycles per command
-   * - ``make test-top``, ``cmd_rate_waits``
-     - 255 waits, memory latency of one cycle, always ready
-     - small
-     - 4.08
    * - ``make test-ctrl``, issue rate
-     - 200 waits, memory latency of zero, address and write data ready always asserted
+     - 200 waits, memory latency of zero, every request taken and answered at once
      - large
-     - 1.96 to 1.98 (three seeds)
+     - 1.00 (three seeds)
    * - ``make test-ctrl``, issue rate
-     - 200 waits, memory latency of zero, address and write data ready always asserted
+     - 200 waits, memory latency of zero, every request taken and answered at once
      - small
-     - 4.90 to 5.14 (three seeds)
+     - 4.00 (three seeds)
+   * - ``make test-ctrl``, issue rate
+     - the same ring at one cycle of memory latency
+     - large
+     - 1.24 (three seeds)
+   * - ``make test-ctrl``, issue rate
+     - the same ring at one cycle of memory latency
+     - small
+     - 4.00 (three seeds)
+
+The test fails above one cycle per command on the large build and four on the small build at zero latency. At one cycle of latency a record returns five cycles after its address handshake, so four outstanding records allow four commands per five cycles on the large build. The top-level test ``cmd_rate_waits`` applies the same limits to the cycles between the first and the last record W beat of 255 waits.
 
 Issue
 -----
@@ -122,7 +128,9 @@ Every engine reports its completions with the id. The completion clears the pend
 Retirement and records
 ----------------------
 
-The retirement queue holds commands in ring order. A record is issued for the oldest entry without a record once its command is no longer pending, and up to RECORD_DEPTH records are in flight. Responses return in order on AXI ID 0x8. An OKAY response retires the oldest entry, advances RING_HEAD and counts RETIRED.
+The retirement queue holds commands in ring order. A record is issued for the oldest entry without a record once its command is no longer pending. Responses return in order on AXI ID 0x8. An OKAY response retires the oldest entry, advances RING_HEAD and counts RETIRED.
+
+``jm_cmd_write`` takes a record or signal write into a stage of RECORD_STAGE (2) entries, whose ready depends only on its count. The head of the stage is offered to the AXI master while fewer than RECORD_DEPTH (4) writes are outstanding, or in the cycle of an OKAY response, which frees its slot at once. A write is outstanding from its address handshake with the master to its response. At the handshake the W beat (payload and byte lane) enters a queue of RECORD_DEPTH entries, from which the master takes it one cycle later, and the address enters a queue for the error address. With a memory that answers in the cycle after the W beat, a write returns four cycles after its address handshake, so four outstanding writes keep one record per cycle going. The retirement queue counts a record from its request until its response or its drop (below), at most RECORD_DEPTH + RECORD_STAGE (6).
 
 .. list-table::
    :header-rows: 1
@@ -136,7 +144,7 @@ The retirement queue holds commands in ring order. A record is issued for the ol
    * - SLVERR or DECERR
      - latches RECORD_SLVERR or RECORD_DECERR for that slot and starts the drain, later responses are ignored
 
-No record is issued after a FAILED one, so a FAILED record is always the last in flight. The records of a cancel or abort sweep are written one at a time.
+No record is issued after a FAILED one, so a FAILED record is always the last in flight. A failed response frees no slot, and from the next cycle the latched record error empties the stage and withholds its head from the master. The dropped requests are taken off the record count. At most three records behind the failed one therefore reach the bus. The records of a cancel or abort sweep are written one at a time.
 
 Errors
 ------
@@ -168,9 +176,9 @@ Verification
    * - abort with every engine busy
      - an abort while the DMA, the sequencer and the post-processor each hold a command, then a new ring
    * - record error with records in flight
-     - the record of slot 5 fails with later records in flight; earlier records are exact, later ones are either absent or exact, RING_HEAD stays at 5, and after CLEAR_ERROR every record is rewritten
+     - the record of slot 5 fails with later records in flight; earlier records are exact, slots 6 to 8 are either absent or exact, later ones absent, RING_HEAD stays at 5, and after CLEAR_ERROR every record is rewritten
    * - issue rate
-     - 200 waits on a satisfied semaphore with a memory that is always ready at zero latency, printing the cycles per issued command
+     - 200 waits on a satisfied semaphore with a memory that takes and answers every request at once, failing above one cycle per issued command on the large build and four on the small build, then the same ring at one cycle of latency, printed only
 
 Formal proof
 ------------
@@ -211,11 +219,11 @@ The ring has 8 slots and RING_TAIL is fixed after reset. CMD_ID_W is 3, as in th
      - bounded proof, depth 12 cycles
    * - cover
      - smtbmc yices
-     - every cover reached within 12 cycles
+     - every cover reached within 13 cycles
 
 The stop task covers the descriptor registers as well as the queue heads. A younger command that left its queue before the stop point was set stays in its register with its valid withdrawn, so the engine never takes it. ``jm_cmd_chk`` asserts the same rule in simulation.
 
-The covers reach a retirement through each engine, an error drain that ends at the latched tail, an abort that ends at the tail with a dispatched command not yet retired (step 11), and a new descriptor offered after a failure. An error drain with a younger command still in its engine needs more than 12 cycles and is not reached.
+The covers reach a retirement through each engine, an error drain that ends at the latched tail, an abort that ends at the tail with a dispatched command not yet retired (step 12), and a new descriptor offered after a failure. The abort cover needs one cycle more than the proofs' bound, because a record reaches the write response only through the stage of ``jm_cmd_write``, so the cover task runs to 13 cycles. An error drain with a younger command still in its engine needs more than 12 cycles and is not reached by the proofs.
 
 abc bmc3 took about 100 seconds for cycle 12 and 300 seconds for cycle 13, which sets the bound. ``jm_cmd_chk`` asserts the five order properties in every simulation of ``jm_cmd``. With queue heads that ignore the stop point, its stop-point assertion fails on all three seeds of the small ``make test-ctrl`` build.
 

@@ -27,7 +27,7 @@ module jm_cmd_chk
     input jm_axi_addr_t              cmd_axi_aw,
     input logic                      record_issue,
     input logic         [SLOT_W-1:0] record_slot,
-    input logic         [$clog2(jm_cmd_pkg::RECORD_DEPTH+1)-1:0] record_count,
+    input logic         [jm_cmd_pkg::REC_COUNT_W-1:0] record_count,
     input logic                      cmd_vpu_pp_valid,
     input logic                      cmd_vpu_pp_ready,
     input jm_pp_desc_t               cmd_vpu_pp,
@@ -76,7 +76,8 @@ module jm_cmd_chk
       cmd_axi_ar_valid && !cmd_axi_ar_ready |=> cmd_axi_ar_valid && $stable(
       cmd_axi_ar
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  // staged records are withdrawn after a failed record write
+  assert property (@(posedge clk) disable iff (!rst_n || record_error)
       cmd_axi_aw_valid && !cmd_axi_aw_ready |=> cmd_axi_aw_valid && $stable(
       cmd_axi_aw
   ));

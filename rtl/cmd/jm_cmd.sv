@@ -151,6 +151,7 @@ module jm_cmd
   logic [AXI_ADDR_W-1:0] wr_rsp_addr;
   logic wr_busy;
   logic wr_rsp_ok;
+  logic [RECORD_STAGE_W-1:0] wr_drop_count;
 
   jm_cmd_write #(
       .BUILD(BUILD)
@@ -161,6 +162,8 @@ module jm_cmd
       .req_valid       (wr_req_valid),
       .req_ready       (wr_req_ready),
       .req             (wr_req),
+      .stop            (ctl.rec_error),
+      .drop_count      (wr_drop_count),
       .rsp_valid       (wr_rsp_valid),
       .rsp_resp        (wr_rsp_resp),
       .rsp_addr        (wr_rsp_addr),
@@ -265,6 +268,7 @@ module jm_cmd
       .wr_req       (wr_req),
       .wr_rsp_valid (wr_rsp_valid),
       .wr_rsp_ok    (wr_rsp_ok),
+      .wr_drop_count(wr_drop_count),
       .rec_issue    (rec_issue),
       .rec_count    (rec_count),
       .rec_accept   (rec_accept),

@@ -1,11 +1,13 @@
 package jm_cmd_pkg;
   import jm_pkg::*;
 
-  localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned PREFETCH_DEPTH = 8;
   localparam int unsigned RETIRE_DEPTH = 1 << CMD_ID_W;
   localparam int unsigned RECORD_DEPTH = 4;
+  localparam int unsigned RECORD_STAGE = 2;
+  localparam int unsigned RECORD_STAGE_W = $clog2(RECORD_STAGE + 1);
   localparam int unsigned RQ_COUNT_W = $clog2(RETIRE_DEPTH + 1);
-  localparam int unsigned REC_COUNT_W = $clog2(RECORD_DEPTH + 1);
+  localparam int unsigned REC_COUNT_W = $clog2(RECORD_DEPTH + RECORD_STAGE + 1);
   localparam int unsigned CMD_ENGINES = 3;
   localparam int unsigned DMA_QUEUE_DEPTH = 4;
   localparam int unsigned MM_QUEUE_DEPTH = 2;

@@ -21,18 +21,19 @@ module jm_cmd_retire
     input  jm_done_t   [CMD_ENGINES-1:0] done,
 
     // record and signal writes
-    input  logic                             sig_start,
-    input  logic           [ AXI_ADDR_W-1:0] sig_addr,
-    input  logic           [           31:0] sig_value,
-    output logic                             wr_req_valid,
-    input  logic                             wr_req_ready,
-    output jm_cmd_wr_req_t                   wr_req,
-    input  logic                             wr_rsp_valid,
-    input  logic                             wr_rsp_ok,
-    output logic                             rec_issue,
-    output logic           [REC_COUNT_W-1:0] rec_count,
-    output logic                             rec_accept,
-    output logic                             rec_failed
+    input  logic                                sig_start,
+    input  logic           [    AXI_ADDR_W-1:0] sig_addr,
+    input  logic           [              31:0] sig_value,
+    output logic                                wr_req_valid,
+    input  logic                                wr_req_ready,
+    output jm_cmd_wr_req_t                      wr_req,
+    input  logic                                wr_rsp_valid,
+    input  logic                                wr_rsp_ok,
+    input  logic           [RECORD_STAGE_W-1:0] wr_drop_count,
+    output logic                                rec_issue,
+    output logic           [   REC_COUNT_W-1:0] rec_count,
+    output logic                                rec_accept,
+    output logic                                rec_failed
 );
 
   function automatic logic is_axi_cause(jm_cause_e cause);
@@ -54,7 +55,7 @@ module jm_cmd_retire
   assign rq_rd = rq_rd_q;
   assign rq_count = rq_count_q;
 
-  // record requests, up to RECORD_DEPTH in flight in ring order
+  // record requests in ring order, up to RECORD_DEPTH on the bus and RECORD_STAGE staged
   logic [REC_COUNT_W-1:0] rec_count_q;
   logic rec_hold_q;
   logic [CMD_ID_W-1:0] rec_ptr;
@@ -105,9 +106,8 @@ module jm_cmd_retire
       rec_count_q <= '0;
       rec_hold_q  <= 1'b0;
     end else begin
-      if (rec_issue != rec_done) begin
-        rec_count_q <= rec_issue ? rec_count_q + 1'b1 : rec_count_q - 1'b1;
-      end
+      rec_count_q <= rec_count_q + REC_COUNT_W'(rec_issue) - REC_COUNT_W'(rec_done) -
+          REC_COUNT_W'(wr_drop_count);
       if (rec_issue && ctl.state == CMD_RUN && rec_entry.status == STAT_FAILED) begin
         rec_hold_q <= 1'b1;
       end

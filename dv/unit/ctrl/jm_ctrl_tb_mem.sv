@@ -57,6 +57,7 @@ module jm_ctrl_tb_mem #(
   int unsigned min_latency = 0;
   int unsigned max_latency = 20;
   int unsigned ready_percent = 70;
+  int unsigned respond_percent = 80;
   longint unsigned cycle = 0;
   int unsigned writes_seen = 0;
   int reads_outstanding = 0;
@@ -153,7 +154,7 @@ module jm_ctrl_tb_mem #(
         for (int i = 0; i < IDS; i++) begin
           if (read_queue[i].size() != 0 && read_queue[i][0].due <= cycle) candidates.push_back(i);
         end
-        if (candidates.size() != 0 && chance(80)) begin
+        if (candidates.size() != 0 && chance(respond_percent)) begin
           burst_t burst;
           pick_r = candidates[$urandom_range(candidates.size()-1)];
           burst  = read_queue[pick_r][0];
@@ -235,7 +236,7 @@ module jm_ctrl_tb_mem #(
         for (int i = 0; i < IDS; i++) begin
           if (b_queue[i].size() != 0 && b_queue[i][0].due <= cycle) candidates.push_back(i);
         end
-        if (candidates.size() != 0 && chance(80)) begin
+        if (candidates.size() != 0 && chance(respond_percent)) begin
           pick_b = candidates[$urandom_range(candidates.size()-1)];
           bid <= b_queue[pick_b][0].id;
           bresp <= b_queue[pick_b][0].resp;

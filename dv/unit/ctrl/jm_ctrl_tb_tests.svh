@@ -611,18 +611,21 @@ task automatic test_records_pipelined();
   u_mem.max_latency = 20;
 endtask
 
-// waits on a zero semaphore with an always-ready memory at zero latency, so the issue rate is
-// set by fetch, decode and the record writer
+// waits on a zero semaphore with a memory that takes and answers every request at once, so the
+// issue rate is set by fetch, decode and the record writer
 task automatic test_issue_rate();
   longint unsigned first = 0;
   longint unsigned last = 0;
   int unsigned issued = 0;
   int unsigned count = 200;
+  real per_command;
+  real allowed;
   $display("test issue rate");
   setup_ring(8);
   u_mem.min_latency = 0;
   u_mem.max_latency = 0;
   u_mem.ready_percent = 100;
+  u_mem.respond_percent = 100;
   for (int i = 0; i < count; i++) push_cmd(sem_cmd(OP_SEM_WAIT, 16'(16'hF000 + i), 4, 0), STAT_DONE);
   doorbell();
   while (issued < count) begin
@@ -635,14 +638,42 @@ task automatic test_issue_rate();
   end
   wait_idle();
   check_records("issue rate");
+  per_command = real'(last - first) / real'(count - 1);
+  allowed = (BUILD == JM_BUILD_LARGE) ? 1.0 : 4.0;
   $display("  %0d waits issued in %0d cycles, %0.2f cycles per command", count, last - first + 1,
-           real'(last - first) / real'(count - 1));
+           per_command);
+  if (per_command > allowed)
+    fail($sformatf("%0.2f cycles per command, above the %0.0f of the specification", per_command,
+                   allowed));
+
+  // the same ring with one cycle of memory latency, printed only
+  u_mem.min_latency = 1;
+  u_mem.max_latency = 1;
+  issued = 0;
+  for (int i = 0; i < count; i++) push_cmd(sem_cmd(OP_SEM_WAIT, 16'(16'hF100 + i), 4, 0), STAT_DONE);
+  doorbell();
+  while (issued < count) begin
+    @(negedge clk);
+    if (u_cmd.dec_valid && u_cmd.dec_ready) begin
+      if (issued == 0) first = cycles;
+      last = cycles;
+      issued++;
+    end
+  end
+  wait_idle();
+  check_records("issue rate at latency 1");
+  $display("  at latency 1: %0d waits issued in %0d cycles, %0.2f cycles per command", count,
+           last - first + 1, real'(last - first) / real'(count - 1));
+
+  u_mem.min_latency = 0;
   u_mem.ready_percent = 70;
+  u_mem.respond_percent = 80;
   u_mem.max_latency = 20;
 endtask
 
-// a failed record with later records in flight: those may land, the head stops at the failed
-// slot, and after CLEAR_ERROR the commands from there run again and write their records again
+// a failed record with later records in flight: up to three of them may land, the head stops at
+// the failed slot, and after CLEAR_ERROR the commands from there run again and write their
+// records again
 task automatic test_record_error_pipelined();
   int unsigned count = 12;
   int unsigned bad = 5;
@@ -668,6 +699,7 @@ task automatic test_record_error_pipelined();
       if (peek_record(all[i].slot) !== '1) fail("record error: the failed record landed");
     end else if (peek_record(all[i].slot) !== '1) begin
       landed++;
+      if (i > bad + 3) fail($sformatf("record error: slot %0d written beyond the failed slot + 3", i));
       if (record.slot !== 16'(all[i].slot) || record.status !== STAT_DONE ||
           record.tag !== all[i].tag)
         fail($sformatf("record error: slot %0d record %0h", i, peek_record(all[i].slot)));

@@ -9,7 +9,7 @@ order: depth 12
 stop: mode bmc
 stop: depth 12
 cover: mode cover
-cover: depth 12
+cover: depth 13
 
 [engines]
 order: abc bmc3
