@@ -101,6 +101,12 @@ Limits of what is built
      - At most four record writes may be outstanding, and with the
        register slices of the AXI master on AW, W and B a record returns
        four cycles after its address handshake at the earliest.
+   * - The address valid of ``jm_cmd_write`` depends on the write
+       response of the same cycle, which comes from the B register slice
+       of the AXI master and goes on to its address arbiter.
+     - An OKAY response frees its slot in the cycle it arrives, which one
+       record per cycle with four outstanding needs. Neither ``jm_cmd``
+       nor a top has been synthesized with it.
    * - The output queue of decode puts a two-way multiplexer, selected by
        a flop, in front of the issue logic.
      - Neither ``jm_cmd`` nor a top has been synthesized since this
@@ -190,8 +196,8 @@ Limits of what is built
        the large build that row runs at one half (one vector) or one third
        (both vectors) of the beat rate. A command of 16 rows of 256
        columns with both vectors therefore takes 0.941 beats per cycle on
-       the large build (``make test-vpu``), and every row after the first
-       one beat per cycle.
+       the large build (``make test-vpu``), while every row after the
+       first runs at one beat per cycle.
      - The vectors are read once per command, because the scratchpad can
        change between commands.
    * - A post-process row whose vectors are longer than the 128 held lines

@@ -47,6 +47,10 @@ A ring of short commands is not limited by decode. Fetch reserves buffer space f
      - Ring
      - Build
      - Cycles per command
+   * - ``make test-top``, ``cmd_rate_waits``
+     - 255 waits, memory latency of zero, always ready, first to last record W beat
+     - small
+     - 4.00
    * - ``make test-ctrl``, issue rate
      - 200 waits, memory latency of zero, every request taken and answered at once
      - large

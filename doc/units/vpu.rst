@@ -245,8 +245,9 @@ through the same read port as its source lines. On the large build a
 vector line holds the columns of one beat, so that row takes one extra
 line read per beat for each vector. Rows with longer vectors read the lines
 past the 128th again, and the beats that need them wait for the read port.
-On the small build a line holds two beats, so a single re-read line per
-source line still fits in the port's rate. Normalize and the row reductions
+On the small build an FP32 source line and a vector line each hold two
+beats, so one vector read again with every source line still fits in the
+port's rate of one line per cycle, as the row of 129 lines shows. Normalize and the row reductions
 of the large build add the idle cycles given under Sizes.
 
 ``make test-vpu`` measures the rate as the source beats taken per cycle
