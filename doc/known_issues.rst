@@ -575,6 +575,11 @@ Verification
        ``dma_store_stream_64k``, ``gemm_fp_rate``, ``random_ring_errors``
        (seed 2323) and ``cmd_rate_waits``. All passed. The full
        ``make test-top-large`` has not been run since commit c78db7c.
+   * - ``cmd_rate_waits`` and the post-process tests on the large build
+       with the pipelined record writer and the held vector lines
+     - Not run. The large top was not built with them. ``make test-ctrl``
+       measures the issue rate of the large build with the same command
+       processor, and ``make test-vpu`` runs the large post-processor.
 
 Targets
 -------
