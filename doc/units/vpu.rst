@@ -313,8 +313,13 @@ whole scratchpad is compared byte for byte after every command. The
 commands draw every input kind and output format, row_max, row_sum,
 sub_exp, normalize, chan_scale, bias and the special functions, with 1 to
 10 rows of 1 to 400 (large) or 160 (small) columns, and 1 to 6 rows of up
-to 4,128 (large) or 2,056 (small) columns.
+to 4,128 (large) or 2,056 (small) columns, whose vectors can pass the 128
+held lines. The vectors are written anew before every command, often at the
+same address, so a line held from an earlier command would show as a
+difference.
 
 The drain path is checked by ``make test-acc`` and the whole unit by the
 top-level tests. ``dv/sva/jm_vpu_chk.sv`` checks the handshakes, row order
-and queue credits in every simulation that holds the unit.
+and queue credits in every simulation that holds the unit, and
+``dv/sva/jm_vpu_src_chk.sv`` checks that a held vector line is read only
+after it has been written and behind every scratchpad read of its vector.

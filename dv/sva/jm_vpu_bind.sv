@@ -40,3 +40,19 @@ bind jm_vpu_out jm_vpu_out_chk u_vpu_out_chk (
     .red_flush    (red_flush),
     .red_in_ready (red_in_ready)
 );
+
+bind jm_vpu_src jm_vpu_src_chk #(
+    .STREAMS     (STREAMS),
+    .COUNT_W     (COUNT_W),
+    .HOLD_COUNT_W(HOLD_COUNT_W)
+) u_vpu_src_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .flush            (flush),
+    .hold_rd          (hold_rd),
+    .hold_data_valid_q(hold_data_valid_q),
+    .rsp_here         (rsp_here),
+    .outstanding_q    (outstanding_q),
+    .gen_line_q       (gen_line_q),
+    .hold_stored_q    (hold_stored_q)
+);
