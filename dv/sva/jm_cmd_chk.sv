@@ -25,6 +25,7 @@ module jm_cmd_chk
     input logic                      cmd_axi_aw_valid,
     input logic                      cmd_axi_aw_ready,
     input jm_axi_addr_t              cmd_axi_aw,
+    input logic                      axi_cmd_b_valid,
     input logic                      record_issue,
     input logic         [SLOT_W-1:0] record_slot,
     input logic         [jm_cmd_pkg::REC_COUNT_W-1:0] record_count,
@@ -81,6 +82,20 @@ module jm_cmd_chk
       cmd_axi_aw_valid && !cmd_axi_aw_ready |=> cmd_axi_aw_valid && $stable(
       cmd_axi_aw
   ));
+
+  // record and signal writes between their address handshake and their response
+  logic [3:0] writes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_q <= '0;
+    end else begin
+      writes_q <= writes_q + 4'(cmd_axi_aw_valid && cmd_axi_aw_ready) - 4'(axi_cmd_b_valid);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(writes_q) <= jm_cmd_pkg::RECORD_DEPTH)
+  else $error("%0d record and signal writes outstanding", writes_q);
 
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort || cmd_stop)
       cmd_vpu_pp_valid && !cmd_vpu_pp_ready |=> cmd_vpu_pp_valid && $stable(

@@ -76,6 +76,7 @@ bind jm_cmd jm_cmd_chk u_cmd_chk (
     .cmd_axi_aw_valid  (cmd_axi_aw_valid),
     .cmd_axi_aw_ready  (cmd_axi_aw_ready),
     .cmd_axi_aw        (cmd_axi_aw),
+    .axi_cmd_b_valid   (axi_cmd_b_valid),
     .record_issue      (rec_issue),
     .record_slot       (wr_req.record.slot),
     .record_count      (rec_count),

@@ -606,6 +606,7 @@ task automatic test_records_pipelined();
   $display("  %0d waits in %0d cycles at latency %0d, %0d writes outstanding at most", count,
            elapsed, latency, u_mem.writes_peak);
   if (u_mem.writes_peak < 2) fail("records never overlapped");
+  if (u_mem.writes_peak > 4) fail($sformatf("%0d record writes outstanding", u_mem.writes_peak));
   if (elapsed > count * latency / 2) fail($sformatf("%0d records took %0d cycles", count, elapsed));
   u_mem.min_latency = 0;
   u_mem.max_latency = 20;
