@@ -103,15 +103,20 @@ Limits of what is built
        write errors are not explored, and an error drain with a younger
        command still in its engine is beyond the bound. ``jm_cmd_chk``
        asserts the same properties in every simulation.
-   * - A ring of short commands is issued at most one command every two
-       cycles on the large build and one every four cycles on the small
-       build (``make test-ctrl``, issue rate, and ``make test-top``,
-       ``cmd_rate_waits``).
-     - Decode takes one command per cycle, but records are written every
-       second cycle. ``jm_cmd_write`` starts a write only once the W beat
-       of the one before is taken, and the AXI master takes that beat one
-       cycle after its AW. Retirement holds issue to the record rate. On
-       the small build a command is also fetched in four beats.
+   * - Completion records are written at one per cycle only while the
+       memory answers a record in the cycle after its W beat. With one
+       cycle of memory latency a ring of short commands retires at
+       1.24 cycles per command on the large build (``make
+       test-ctrl``, issue rate).
+     - At most four record writes may be outstanding, and with the
+       register slices of the AXI master on AW, W and B a record returns
+       four cycles after its address handshake at the earliest.
+   * - The address valid of ``jm_cmd_write`` depends on the write
+       response of the same cycle, which comes from the B register slice
+       of the AXI master and goes on to its address arbiter.
+     - An OKAY response frees its slot in the cycle it arrives, which one
+       record per cycle with four outstanding needs. Neither ``jm_cmd``
+       nor a top has been synthesized with it.
    * - The output queue of decode puts a two-way multiplexer, selected by
        a flop, in front of the issue logic.
      - Neither ``jm_cmd`` nor a top has been synthesized since this
@@ -217,11 +222,28 @@ Limits of what is built
        fraction bits. In ``make synth`` the whole lane, with its
        multiplier stages, meets 2.08 ns with 0.574 ns of slack, and a
        single CORDIC stage with 0.343 ns.
-   * - A post-process with chan_scale or bias reads its vector lines again
-       for every row, one scale and one bias line per source line.
-     - The vectors of a post-process row can be far longer than the C
-       words the drain buffers hold. Such a command runs at one half or
-       one third of the beat rate.
+   * - The first row of a post-process with chan_scale or bias reads its
+       vector lines through the one read port beside its source lines. On
+       the large build that row runs at one half (one vector) or one third
+       (both vectors) of the beat rate. A command of 16 rows of 256
+       columns with both vectors therefore takes 0.941 beats per cycle on
+       the large build (``make test-vpu``), while every row after the
+       first runs at one beat per cycle.
+     - The vectors are read once per command, because the scratchpad can
+       change between commands.
+   * - A post-process row whose vectors are longer than the 128 held lines
+       (2,048 columns on the large build, 1,024 on the small build) reads
+       the lines past the 128th again in every row. With both vectors the
+       rows after the first run at 0.969 beats per cycle with 129 lines
+       and 0.500 with 256 lines on the large build, and at 1.000 and 0.800
+       on the small build (``make test-vpu``).
+     - Each vector is held in one RAM of 128 lines. Longer rows would
+       need more macros.
+   * - The held vector lines of the post-processor add 16 RAM macros of
+       128 x 64 bits to the large build and 8 to the small build. The
+       post-processor has not been through ``make synth`` with them.
+     - A flop store of 128 lines per vector would hold 131,072 bits on
+       the large build.
    * - A post-process with normalize spends one extra beat per row.
      - The row value passes through the special-function unit as a
        reciprocal ahead of the row.
@@ -829,6 +851,11 @@ Verification
        ``dma_store_stream_64k``, ``gemm_fp_rate``, ``random_ring_errors``
        (seed 2323) and ``cmd_rate_waits``. All passed. The full
        ``make test-top-large`` has not been run since commit c78db7c.
+   * - ``cmd_rate_waits`` and the post-process tests on the large build
+       with the pipelined record writer and the held vector lines
+     - Not run. The large top was not built with them. ``make test-ctrl``
+       measures the issue rate of the large build with the same command
+       processor, and ``make test-vpu`` runs the large post-processor.
 
 Targets
 -------

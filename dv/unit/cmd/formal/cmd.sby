@@ -12,7 +12,7 @@ stop: depth 12
 abort: mode prove
 abort: depth 1
 cover: mode cover
-cover: depth 12
+cover: depth 13
 
 [engines]
 order: abc bmc3
