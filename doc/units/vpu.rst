@@ -112,7 +112,8 @@ lands at ``c_addr + r c_stride + b L s``, with s the output element size.
 The line packer merges beats into a line and writes the line at the end of
 the line or of the row, with a byte mask of the valid columns. The channel
 scale and bias vectors of a drain are read by ``jm_vpu_vec`` into one of two
-buffers of C words each, while the previous drain is still running. A drain
+buffers of C words each, only the lines that hold the tile's columns n0 to
+n0 + n_valid - 1, while the previous drain is still running. A drain
 whose vector addresses equal those of the buffer loaded last reuses it, so
 the M tiles of one N tile read their vectors once. The buffers are marked
 empty whenever the post-processor is idle, because the scratchpad can change

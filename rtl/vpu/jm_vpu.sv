@@ -112,6 +112,7 @@ module jm_vpu
       .req_ready     (vec_pop),
       .req_scale     (vec_head.scale),
       .req_bias      (vec_head.bias),
+      .req_lines     (vec_head.lines),
       .req_scale_line(vec_head.scale_line),
       .req_bias_line (vec_head.bias_line),
       .buf_valid     (buf_valid),

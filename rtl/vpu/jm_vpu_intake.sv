@@ -29,6 +29,7 @@ module jm_vpu_intake
   localparam int unsigned LINE_BYTES = jm_spad_line_bytes(BUILD);
   localparam int unsigned LINE_OFS_W = $clog2(LINE_BYTES);
   localparam int unsigned LINE_ADDR_W = $clog2(jm_spad_bytes(BUILD)) - LINE_OFS_W;
+  localparam int unsigned VEC_LINE_W = vcfg::VEC_LINE_W;
 
   typedef vcfg::drain_ctrl_t drain_ctrl_t;
   typedef vcfg::vec_req_t vec_req_t;
@@ -61,6 +62,9 @@ module jm_vpu_intake
   ) : seq_vpu_drain.vec_addr;
   assign vec_in.scale = seq_vpu_drain.out.chan_scale;
   assign vec_in.bias = seq_vpu_drain.out.bias;
+
+  // only the lines of the tile's own columns, because the matmul registers its vectors up to N
+  assign vec_in.lines = VEC_LINE_W'((drain_in.cols + 17'(LINE_BYTES / 4 - 1)) >> (LINE_OFS_W - 2));
   assign vec_in.scale_line = LINE_ADDR_W'((seq_vpu_drain.vec_addr +
       SPAD_ADDR_W'({seq_vpu_drain.n0, 2'b00})) >> LINE_OFS_W);
   assign vec_in.bias_line = LINE_ADDR_W'((bias_base +

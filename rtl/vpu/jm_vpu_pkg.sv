@@ -27,6 +27,8 @@ package jm_vpu_pkg;
     localparam int unsigned LINE_ADDR_W = $clog2(jm_spad_bytes(BUILD)) - LINE_OFS_W;
     localparam int unsigned ROW_BEAT_W = $clog2(jm_array_dim(BUILD) / LANES);
     localparam int unsigned LINE_SLOT_W = $clog2(LINE_BYTES / LANES);
+    localparam int unsigned VEC_LINES = jm_array_dim(BUILD) * 4 / LINE_BYTES;
+    localparam int unsigned VEC_LINE_W = $clog2(VEC_LINES + 1);
 
     // drain queue entry, addresses in bytes
     typedef struct packed {
@@ -44,6 +46,7 @@ package jm_vpu_pkg;
     typedef struct packed {
       logic scale;
       logic bias;
+      logic [VEC_LINE_W-1:0] lines;
       logic [LINE_ADDR_W-1:0] scale_line;
       logic [LINE_ADDR_W-1:0] bias_line;
     } vec_req_t;

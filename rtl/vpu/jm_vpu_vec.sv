@@ -2,7 +2,9 @@ module jm_vpu_vec #(
     parameter int unsigned COLS = 64,
     parameter int unsigned LANES = 16,
     parameter int unsigned LINE_BYTES = 64,
-    parameter int unsigned LINE_ADDR_W = 14
+    parameter int unsigned LINE_ADDR_W = 14,
+    localparam int unsigned VEC_LINES = COLS * 4 / LINE_BYTES,
+    localparam int unsigned LINE_W = (VEC_LINES > 1) ? $clog2(VEC_LINES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +16,7 @@ module jm_vpu_vec #(
     output logic                   req_ready,
     input  logic                   req_scale,
     input  logic                   req_bias,
+    input  logic [       LINE_W:0] req_lines,
     input  logic [LINE_ADDR_W-1:0] req_scale_line,
     input  logic [LINE_ADDR_W-1:0] req_bias_line,
 
@@ -41,14 +44,13 @@ module jm_vpu_vec #(
 );
 
   localparam int unsigned WORDS = LINE_BYTES / 4;
-  localparam int unsigned VEC_LINES = COLS / WORDS;
-  localparam int unsigned LINE_W = (VEC_LINES > 1) ? $clog2(VEC_LINES) : 1;
   localparam int unsigned COUNT_W = $clog2(2 * VEC_LINES + 1);
   localparam int unsigned USERS_W = 3;
 
   typedef struct packed {
     logic scale;
     logic bias;
+    logic [LINE_W:0] lines;
     logic [LINE_ADDR_W-1:0] scale_line;
     logic [LINE_ADDR_W-1:0] bias_line;
   } tag_t;
@@ -81,6 +83,7 @@ module jm_vpu_vec #(
 
   assign request.scale = req_scale;
   assign request.bias = req_bias;
+  assign request.lines = (req_scale || req_bias) ? req_lines : '0;
   assign request.scale_line = req_scale ? req_scale_line : '0;
   assign request.bias_line = req_bias ? req_bias_line : '0;
 
@@ -115,7 +118,7 @@ module jm_vpu_vec #(
             tag_valid_q[target_q] <= 1'b0;
             issued_q <= '0;
             returned_q <= '0;
-            total_q <= COUNT_W'((req_scale ? VEC_LINES : 0) + (req_bias ? VEC_LINES : 0));
+            total_q <= (req_scale ? COUNT_W'(req_lines) : '0) + (req_bias ? COUNT_W'(req_lines) : '0);
             state_q <= ST_LOAD;
           end
         end
@@ -149,7 +152,7 @@ module jm_vpu_vec #(
   always_comb begin
     logic [COUNT_W-1:0] scale_lines;
 
-    scale_lines = req_scale ? COUNT_W'(VEC_LINES) : '0;
+    scale_lines = req_scale ? COUNT_W'(req_lines) : '0;
     rd_valid = (state_q == ST_LOAD) && (issued_q != total_q);
     if (issued_q < scale_lines) begin
       rd_line = req_scale_line + LINE_ADDR_W'(issued_q);
@@ -163,7 +166,7 @@ module jm_vpu_vec #(
       logic [COUNT_W-1:0] scale_lines;
       logic [ LINE_W-1:0] line;
 
-      scale_lines = req_scale ? COUNT_W'(VEC_LINES) : '0;
+      scale_lines = req_scale ? COUNT_W'(req_lines) : '0;
       if (returned_q < scale_lines) begin
         line = LINE_W'(returned_q);
         scale_q[target_q][32'(line)*WORDS+:WORDS] <= rsp_data;
