@@ -17,6 +17,9 @@ module jm_dma_wr
     output jm_dma_done_t done,
     output logic         idle,
 
+    output logic                release_valid,
+    output logic [CMD_ID_W-1:0] release_id,
+
     output logic         dma_axi_aw_valid,
     input  logic         dma_axi_aw_ready,
     output jm_axi_addr_t dma_axi_aw,
@@ -48,6 +51,8 @@ module jm_dma_wr
       .idle      (idle)
   );
 
+  assign release_valid = 1'b0;
+  assign release_id = '0;
   assign dma_axi_aw_valid = 1'b0;
   assign dma_axi_aw = '0;
   assign dma_axi_w_valid = 1'b0;
