@@ -161,8 +161,9 @@ The state of every test is in ``dv/tests/README.rst``.
        reduced sizes. make synth is hierarchical with the PE, FP32 adder
        and CORDIC stage synthesized once.
      - ``make synth``, small top at 69ba53a (2,615,237 cells with its
-       blocks as timing models) and large top at 36dce41; planned: make
-       pnr
+       blocks as timing models) and large top at 36dce41; ``make pnr``,
+       PE and CORDIC stage routed at both corners, the other units not
+       yet run (``doc/known_issues.rst``, Layout)
    * - DR-12
      - high
      - The small build cannot hold the 512 KiB of operands of the 512 cubed

@@ -155,6 +155,17 @@ Limits of what is built
        has not been traced and is listed the same way. The reads
        should cover only the lines of columns n0 to n0 + n_valid - 1, or
        decode should register the window.
+   * - The drain's vector buffers are reused when a drain asks for the
+       same vector lines as the buffer loaded last, and the tags are
+       cleared only in a cycle in which the post-processor is idle.
+     - A matmul's vectors are held until it completes, so a load into them
+       waits for it. A later matmul with the same vec_addr and N tile can
+       still take the old lines if the post-processor is busy without a
+       gap (for example with back-to-back post-process commands) from the
+       last drain of the first matmul to the first drain of the second,
+       and no drain with other vectors comes between. The case was found
+       by reading the design and has no test. A command id in the tag
+       would close it.
    * - Staging buffers and a matmul's A and A scales are released by
        counting launched rows (``feed_regs_row_launch``), and B and the
        B scales by counting weight loads (``feed_seq_wt_loaded``).
