@@ -911,21 +911,24 @@ Targets
        pass ``make test-seq`` but have not been run at the top level,
        neither by ``make perf`` nor by ``make test-top``.
    * - 80% with operands from memory at 200-cycle latency, large build
-     - Not measured since the schedule changed, so it counts as a miss.
-       ``make perf PERF_BUILDS=large`` measured 73.0% (ACTIVE 32,768 in
-       44,883 cycles) on commit 1b764d8 for ``gemm_512_memory`` (A, B and
-       C in memory, INT8 C, a 1,023 KiB staging region), with one-beat B
-       panels and one C buffer per tile. Since then B panels span four N
-       tiles (commit 6e2ec4f) and the two C buffers form one ring (commit
-       f2f419c). ``make seq-rate`` estimates 90.3% for that schedule at
-       commit f2f419c, against 89.4% for the earlier one, which the block
-       missed by about 8,000 cycles. The large top-level build with the
-       busy-cycle breakdown of ``make perf`` has not been run, so the
-       share of those 8,000 cycles that the new schedule recovers is not
-       known. On the small build the block and the stand-ins agree
-       within 1% for both schedules (doc/units/seq.rst). The stand-ins
-       estimate 49% with a 256 KiB region, where A cannot stay resident,
-       and on the small build 56% to 61% with 64 or 128 KiB.
+     - Met. ``make perf PERF_BUILDS=large`` measured 81.1% (ACTIVE 32,768
+       in 40,422 cycles) on commit 907a750 for ``gemm_512_memory`` (A, B
+       and C in memory, INT8 C, a 1,023 KiB staging region), against 73.0%
+       (44,883 cycles) on commit 1b764d8 with one-beat B panels and one C
+       buffer per tile. The remaining 7,654 idle cycles are spent waiting
+       for a staging group to land (2,876), for an accumulator half
+       (1,643), in the drain and store after the last pass (1,345), in
+       weight loads not hidden (964) and for the C buffer or its store
+       (484). ``make seq-rate`` estimates 90.3% for the same schedule at
+       commit f2f419c. The difference of about 3,900 cycles lies mostly in
+       the group waits, which the stand-ins do not model: their DMA
+       returns a group at a fixed rate, while the block's groups of
+       four-beat B bursts share 64 reads in flight with the A rows. The
+       same run gives 87.1% for the reduced 512 x 256 x 512 GEMM with
+       INT32 C, which is not the target and makes ``make perf`` exit
+       non-zero. The stand-ins estimate 49% with a 256 KiB region, where
+       A cannot stay resident, and on the small build 56% to 61% with 64
+       or 128 KiB.
    * - The first pass of a matmul with B panels waits for its first
        panel.
      - A panel of four N tiles is 128 KiB for a 512 x 512 x 512 INT8
