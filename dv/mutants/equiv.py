@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+from collections import Counter
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -75,10 +76,21 @@ def inductive(work, row, mutated, timeout):
     # the mutated module, renamed, runs beside the clean one in a harness that states the invariant
     harness = Path(row["harness"]).resolve()
     text = (work / "gate" / mutated).read_text()
+    module = re.search(r"^module (\w+)", text, flags=re.M).group(1)
     (work / "mutant.sv").write_text(
-        re.sub(rf"^module {row['top']}\b", f"module {row['top']}_mutant", text, flags=re.M))
+        re.sub(rf"^module {module}\b", f"module {module}_mutant", text, flags=re.M))
     sources = [(work / "gold" / name).resolve() for name in row["sources"].split()]
-    files = sources + [(work / "mutant.sv").resolve(), harness]
+    files = sources + [(work / "mutant.sv").resolve()]
+
+    # a line below the compared module also takes a renamed copy of that module around it
+    if module != row["top"]:
+        top = next(path for path in sources
+                   if re.search(rf"^module {row['top']}\b", path.read_text(), flags=re.M))
+        text = re.sub(rf"^module {row['top']}\b", f"module {row['top']}_mutant",
+                      top.read_text(), flags=re.M)
+        (work / "mutant_top.sv").write_text(re.sub(rf"\b{module}\b", f"{module}_mutant", text))
+        files.append((work / "mutant_top.sv").resolve())
+    files.append(harness)
     parameters = " ".join(f"-G {item}" for item in row["parameters"].split() if item)
     (work / "induct.sby").write_text(
         "[options]\nmode prove\ndepth 1\n\n[engines]\nsmtbmc --nopresat boolector\n\n[script]\n"
@@ -98,7 +110,7 @@ def inductive(work, row, mutated, timeout):
 
 
 def prove(row, timeout):
-    work = Path("build/mutants/equiv") / f"m{row['id']}"
+    work = Path("build/mutants/equiv") / row["name"]
     shutil.rmtree(work, ignore_errors=True)
     for side in ("gold", "gate"):
         for name in COPIED:
@@ -106,6 +118,9 @@ def prove(row, timeout):
     table = {entry["id"]: entry for entry in csv.DictReader(open("dv/mutants/table.csv"))}
     if row["id"] not in table or not apply(work / "gate", table[row["id"]]):
         return row, "line gone"
+    if row["method"] == "induct":
+        return row, inductive(work, row, table[row["id"]]["file"], timeout)
+
     for side in ("gold", "gate"):
         if not elaborate(work / side, row, work / f"{side}.log"):
             return row, f"{side} does not elaborate"
@@ -114,8 +129,6 @@ def prove(row, timeout):
         return row, sequential(work, timeout)
     if row["method"] == "pdr":
         return row, reachable(work, timeout)
-    if row["method"] == "induct":
-        return row, inductive(work, row, table[row["id"]]["file"], timeout)
 
     # the mutated register itself differs, so only what it drives is compared
     unmatched = work / "unmatched.txt"
@@ -154,11 +167,19 @@ def main():
     if not rows:
         print("no mutants to prove")
         return 1
+
+    # a row proved in several configurations of its module names each by its parameters
+    counts = Counter(row["id"] for row in rows)
+    seen = Counter()
+    for row in rows:
+        seen[row["id"]] += 1
+        row["name"] = f"m{row['id']}" if counts[row["id"]] == 1 else f"m{row['id']}-{seen[row['id']]}"
+        row["label"] = row["top"] if counts[row["id"]] == 1 else f"{row['top']} {row['parameters']}"
     failures = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, result in pool.map(lambda row: prove(row, args.timeout), rows):
             failures += result != "proved equivalent"
-            print(f"{row['id']:>3} {row['top']:18} {result}", flush=True)
+            print(f"{row['id']:>3} {row['label']:18} {result}", flush=True)
     print(f"{len(rows) - failures} of {len(rows)} proved equivalent")
     return 1 if failures else 0
 
