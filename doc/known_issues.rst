@@ -717,41 +717,45 @@ Verification
        ``cvt_dr7_u8_sum`` run the full K with operands in memory and pass
        on the small build.
    * - Surviving mutants
-     - Of the 81 rows in ``dv/mutants/table.csv``, 79 run in
-       ``make mutants``. The known survivors are 17, 30, 31, 37, 40, 61,
-       62 and 70. ``make mutants-equiv``, which runs inside ``make
-       mutants``, proves 17, 30, 31, 37, 40 and 70 equivalent to the
-       design, in 372 s on commit a7c1aae with a load average of 30 to
-       45. Mutant 30 is proved with the feeder reader's flush
-       released only in the cycle after the reader was idle, which
-       ``make formal-cmd`` (task abort) proves for ``cmd_eng_abort`` and
-       which holds for every reader because ``seq_cmd_idle`` includes
-       ``feed_seq_idle``. Mutants 61 and 62 are waived without a proof.
-       Mutant 61 sets the rounding's stage-four valid once after reset,
-       which only loads data registers whose result reaches
-       ``colred_acc_upd`` behind the column's own valid pipeline. Mutant
-       62 resets the commit bank flags to 1, and ``jm_colred_col`` reads
-       the bank only while its commit valid is high. Their proofs need
-       the whole ``jm_colred_col`` or ``jm_colred``, where ``pdr`` and
-       the ``equiv`` method with 26 unrolled cycles did not end in the
-       time tried. The target of row 70 has not been run since the row
-       left ``pending.txt``. Mutant 47, waived before, is now killed by
-       ``make test-seq``, which draws E2M1 commands with odd lengths.
-   * - Mutant rows not yet run to a result
-     - Rows 64 and 69 stay in ``dv/mutants/pending.txt`` and are not run
-       by ``make mutants``, which prints each as not run. Mutant 64
-       survives ``make test-array``. It raises the rounding's input
-       valid whenever the column is not in integer mode, which reading
-       the line suggests is equivalent for the same reason as 61, but
-       its proof over ``jm_colred_col`` did not end and both waivers are
-       taken. The run of row 69 was not started. Rows 55 to 58 and 63
-       are killed by ``make test-array``. These runs used ``run.py
-       --jobs 2 --timeout 3600`` on the RTL of commit 7a429f0, which this
-       branch leaves unchanged, on a machine with a load average of 30
-       to 47, where the small-build array testbench took about 30
-       minutes to compile. Rows 53 and 59 survived their first runs and
-       are killed since ``make test-array`` gained stronger checks
-       (``jm_pe_array_chk`` and ``tb_colred_round``).
+     - Every one of the 81 rows in ``dv/mutants/table.csv`` runs in
+       ``make mutants``, and none is pending or waived. The known
+       survivors are 17, 30, 31, 37, 40, 61, 62, 64 and 70, and ``make
+       mutants-equiv``, which runs inside ``make mutants``, proves each of
+       them equivalent to the design, in 339 s on commit f98d504 with
+       ``--jobs 2`` and a load average of about 24. The ten proofs of the
+       column reduction's rows 61, 62 and 64 take 8 to 50 s each, 232 s
+       in all over the two jobs. Mutant 30 is proved with the feeder
+       reader's flush released only in the cycle after the reader was
+       idle, which ``make formal-cmd`` (task abort) proves for
+       ``cmd_eng_abort`` and which holds for every reader because ``seq_cmd_idle`` includes
+       ``feed_seq_idle``. Mutants 61 and 64 make the rounding of
+       ``jm_colred_col`` load in cycles where the clean rounding holds,
+       once after reset (61) or beside integer rows and idle cycles (64),
+       and the column reads the rounding's result only five cycles after
+       a floating-point row entered it. Mutant 62 resets the commit bank
+       flags of ``jm_colred`` to 1, and every column reads the bank only
+       while its commit valid is high. The column proofs cover column 0
+       and column 8 of the small build and column 0 of the large build.
+       The proof of the commit stages of ``jm_colred`` runs on the small
+       build, and its large-build run (once, 212 s on the RTL of commit
+       6ed2abe) is left out of ``make mutants`` for time. The target of
+       row 70 has not been run since the row left ``pending.txt``.
+       Mutant 47, waived before, is now killed by ``make test-seq``,
+       which draws E2M1 commands with odd lengths.
+   * - Mutant runs since the last full ``make mutants``
+     - Row 69 is killed by ``make test-feed-small``, whose checks report
+       wrong B scales and weights until its cycle watchdog stops the
+       test. It was run alone with ``run.py`` on commit 6ed2abe in 123 s.
+       Row 60 was run again in the same way and is killed by ``make
+       test-array`` (``tb_colred_round``) in 969 s. Rows 55 to 58 and 63 were
+       killed by ``make test-array`` in runs of ``run.py --jobs 2
+       --timeout 3600`` on the RTL of commit 7a429f0, on a machine with a
+       load average of 30 to 47, where the small-build array testbench took
+       about 30 minutes to compile. Rows 53 and 59 survived their first
+       runs and are killed since ``make test-array`` gained stronger
+       checks (``jm_pe_array_chk`` and ``tb_colred_round``). ``make
+       mutants`` has not run in full since rows 64 and 69 left
+       ``pending.txt``.
    * - Mutant rows whose lines moved
      - Later changes moved the lines of rows 8, 13 to 16, 18, 21, 22 and
        27 to 30, and ``run.py`` finds each by its text. The text of rows
