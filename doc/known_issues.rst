@@ -724,7 +724,8 @@ Verification
        them equivalent to the design, in 339 s on commit f98d504 with
        ``--jobs 2`` and a load average of about 24. The ten proofs of the
        column reduction's rows 61, 62 and 64 take 8 to 50 s each, 232 s
-       in all over the two jobs. Mutant 30 is proved with the feeder
+       in all over the two jobs, and the other rows alone took 153 s at
+       the same load. Mutant 30 is proved with the feeder
        reader's flush released only in the cycle after the reader was
        idle, which ``make formal-cmd`` (task abort) proves for
        ``cmd_eng_abort`` and which holds for every reader because ``seq_cmd_idle`` includes
