@@ -742,7 +742,11 @@ Verification
        6ed2abe) is left out of ``make mutants`` for time. The target of
        row 70 has not been run since the row left ``pending.txt``.
        Mutant 47, waived before, is now killed by ``make test-seq``,
-       which draws E2M1 commands with odd lengths.
+       which draws E2M1 commands with odd lengths. The proofs run Yosys,
+       ABC and SymbiYosys through ``equiv.py`` rather than eqy or mcy,
+       which the requirements name, because a miter with a stated
+       invariant was needed where the mutated register differs from the
+       clean one in unobserved cycles.
    * - Mutant runs since the last full ``make mutants``
      - Row 69 is killed by ``make test-feed-small``, whose checks report
        wrong B scales and weights until its cycle watchdog stops the
