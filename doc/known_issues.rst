@@ -141,20 +141,6 @@ Limits of what is built
      - A resident transposed A would need one request of up to 65,536
        stored rows. It is streamed by K groups instead, at the rate that
        its bursts allow.
-   * - The post-processor reads the channel scale and bias vectors of a
-       drain in windows of C columns from n0, whatever n_valid is, so an
-       N tile that ends before C columns reads up to one window past the
-       vector range that the matmul registered.
-     - The bytes past the vector are not used, but the scoreboard does not
-       order them against other commands. ``jm_release_chk`` stops
-       ``cvt_gemm_fp8_outputs`` on the small build (N = 16, FP8 N tiles of
-       C/2 = 8 columns, the tile at n0 = 8 reads line 0x4A, one past its
-       scale vector), so the test is listed in ``known_failures.txt`` and
-       its conversions are not part of CI's pass or fail. It also stops
-       ``mm_staging_edges`` at a post-processor read of line 0x1808, which
-       has not been traced and is listed the same way. The reads
-       should cover only the lines of columns n0 to n0 + n_valid - 1, or
-       decode should register the window.
    * - The drain's vector buffers are reused when a drain asks for the
        same vector lines as the buffer loaded last, and the tags are
        cleared only in a cycle in which the post-processor is idle.
@@ -163,8 +149,8 @@ Limits of what is built
        still take the old lines if the post-processor is busy without a
        gap (for example with back-to-back post-process commands) from the
        last drain of the first matmul to the first drain of the second,
-       and no drain with other vectors comes between. The case was found
-       by reading the design and has no test. A command id in the tag
+       and no drain with other vectors comes between. ``order_vector_reload``
+       fails on this case (Failing tests below). A command id in the tag
        would close it.
    * - Staging buffers and a matmul's A and A scales are released by
        counting launched rows (``feed_regs_row_launch``), and B and the
@@ -283,8 +269,8 @@ Failing tests
 
 The tests below fail on this tree and are listed in
 ``dv/tests/known_failures.txt``, so they run in ``make test-top`` and are
-reported as known failures. The cycles are counted from the submission of
-the ring, on the small build with the seeds of ``top_small.list``.
+reported as known failures. They were run on the small build with the
+seeds of ``top_small.list``, and the large build has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -292,27 +278,28 @@ the ring, on the small build with the seeds of ``top_small.list``.
    * - Test
      - Case
      - Expected and actual
-   * - ``order_release_a``
-     - Slot 0 an INT8 matmul in the scratchpad (M = 768, N = C, K = 4R,
-       A at 0, B and C after it, INT32 C), slot 1 a load of fresh data
-       into all of A, slot 2 a store of C, with read data after 150 to
-       200 cycles and R valid in three cycles of ten.
-     - The load's first AR must come before the AW of the matmul's
-       completion record. It came at cycle 5,527, after that AW at cycle
-       5,520 (M = 600: 4,872 after 4,865). The load waits for the whole
-       matmul, because ranges are released only when the engine reports a
-       command complete.
-   * - ``order_release_b``
-     - The same ring with the load into all of B.
-     - The same. The first AR came 7 cycles after the record's AW on both
-       shapes (M = 600: 4,844 after 4,837).
-   * - ``pp_rate_scale_bias``
-     - An FP32 to FP32 post-process of 256 and of 64 rows of 8L values
-       with channel scale and bias, alone in the ring.
-     - One source beat per cycle is specified. The difference of the busy
-       cycles gives 0.647 beats per cycle, which the limit above on vector
-       lines read again for every source line explains. Scale alone and
-       bias alone give 0.967, which passes the test's figure of 0.95.
+   * - ``order_vector_reload``
+     - First round (seed 1370). The scratchpad holds A (64 x 16 INT8 at
+       0x0, stride 32), B (16 x 16 INT8 at 0x800, stride 32), the scale
+       vector at 0x1A00 (16 FP32 values near 2^-16) with the bias vector
+       at 0x1A40 (1/8 to 1/2), and 128 rows of FP32 source at 0x2A80,
+       loaded from memory at 0x40000000 (A, random bytes), 0x40001000
+       (B, random bytes) and 0x40002000 (vectors). The new vectors are at 0x40003000.
+       The ring is slot 4 a matmul (M = 64, N = C = 16, K = 16, FP32
+       output with chan_scale and bias, vec_addr 0x1A00, C at 0xA00),
+       slot 5 a post-process of 128 rows of 32 FP32 values to E4M3
+       (1,024 beats), slot 6 a load of new vectors over 0x1A00 (scales
+       near 2^-8, biases of -2 to -4), slot 7 the same matmul into C at
+       0x1A80, slots 8 to 14 seven more such post-processes, and stores
+       of both C and of the post-process results.
+     - Every one of the 1,024 outputs of the second matmul equals the
+       result with the old vectors. Element (0, 0), whose sum is 1,250,
+       should be 0x40732768 and is 0x3E921392, and element (0, 1), sum
+       -18,544, should be 0xC2DBFEF7 and is 0x3CDDEA40. The second
+       matmul took the vector lines that the first matmul's drain had
+       read, the case of the limit above. The other two rounds (M = 600 with K = 2R, and M = 200
+       with K = 4R) fail the same way in all of their 9,600 and 3,200
+       outputs.
 
 Specification points decided by the model
 -----------------------------------------
