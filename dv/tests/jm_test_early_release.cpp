@@ -1,5 +1,4 @@
 #include <algorithm>
-#include <cstdio>
 
 #include "jm_model_cvt.h"
 #include "jm_test_follow.h"
@@ -68,14 +67,12 @@ uint8_t model_status(const Tb& tb, uint32_t slot) {
   return 0xFF;
 }
 
-uint32_t word_at(const SparseMem& mem, uint64_t addr) { return mem.read32(addr); }
-
 }  // namespace
 
 // A matmul with channel scale and bias, a load that writes new vectors over its vector lines, and
 // a second matmul with the same vec_addr, N tile and A and B into another C. Post-process
-// commands queued beside them keep the post-processor busy from the first matmul's drain until
-// well after the second one's first drain. The second C must use the new vectors.
+// commands around them are sized to keep the post-processor busy from the first matmul's drain
+// until well after the second one's first drain. The second C must use the new vectors.
 JM_TEST(order_vector_reload) {
   start_engine(tb, 8);
   quick_memory(tb);
@@ -172,8 +169,8 @@ JM_TEST(order_vector_reload) {
     for (uint32_t m = 0; m < round.m; m++) {
       for (uint32_t n = 0; n < c; n++) {
         uint64_t at = second_c + uint64_t(m) * first.c_stride + 4ull * n;
-        uint32_t want = word_at(tb.model.mem, at);
-        uint32_t got = word_at(tb.axi.mem, at);
+        uint32_t want = tb.model.mem.read32(at);
+        uint32_t got = tb.axi.mem.read32(at);
         if (got == want) continue;
         int64_t sum = 0;
         for (uint32_t k = 0; k < round.k; k++)
@@ -204,25 +201,35 @@ JM_TEST(order_vector_reload) {
   }
 }
 
-// A matmul of two M tiles with C filled with other data, a post-process writing over part of its
-// B (or A), a load into its A (or B), a store of C and a post-process of C. The writers of A and
-// B may start once those ranges are released, the readers of C only after the matmul completes.
-// Memory is fast, so an early start would change a result.
+// A matmul of two M tiles, a post-process writing over part of its B (or A) with a store of the
+// result, and a load into its A (or B). The writers of A and B may start once those ranges are
+// released. N = C/4 and twelve passes make the drain of a tile shorter than the compute of the
+// next, so the post-processor has room for the writer before the last drain.
+//
+// With C in the scratchpad, filled with other data, a store of C and a post-process of C follow,
+// which must wait for the whole matmul. Memory is fast, so an early start would change a result.
+// With C in memory and write responses after 400 cycles, the matmul completes at least 400
+// cycles after its last drain, so the writer, which enters its engine before the matmul
+// completes, must have its result stored (first AW) before the matmul's record is written.
 JM_TEST(order_release_post_writers) {
   start_engine(tb);
-  quick_memory(tb);
   MmSpace space(tb);
   uint32_t r = tb.cfg.rows;
   uint32_t c = tb.cfg.cols;
   uint32_t line = tb.cfg.line_bytes;
-  for (int post_operand : {1, 0}) {
+  for (int round = 0; round < 4; round++) {
+    int post_operand = 1 - (round & 1);
+    bool c_mem = round >= 2;
     space.rewind();
-    MmPlan plan = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, 600, 2 * c, 4 * r));
+    quick_memory(tb);
+    MmPlan plan = space.plan(mm_shape(c_mem ? kMmCMem : 0, kFmtInt8, kFmtInt8, 600, c / 4, 12 * r));
     const MatmulArgs& args = plan.args;
     std::vector<Cmd> setup = plan.loads;
-    uint64_t c_fill = space.mem_take(plan.c_bytes);
-    tb.mem_random(c_fill, plan.c_bytes);
-    setup.push_back(cmd_load_row(space.tag++, c_fill, uint32_t(args.c_addr), uint32_t(plan.c_bytes)));
+    if (!c_mem) {
+      uint64_t c_fill = space.mem_take(plan.c_bytes);
+      tb.mem_random(c_fill, plan.c_bytes);
+      setup.push_back(cmd_load_row(space.tag++, c_fill, uint32_t(args.c_addr), uint32_t(plan.c_bytes)));
+    }
 
     // FP32 values of 1/8 to 256 converted to INT8 over the last rows of A or B
     PostArgs over;
@@ -233,35 +240,62 @@ JM_TEST(order_release_post_writers) {
       over.dst = uint32_t(args.b_addr + uint64_t(args.k - over.rows) * args.b_stride);
       over.dst_stride = args.b_stride;
     } else {
-      over.rows = 64;
+      over.rows = 8;
       over.cols = args.k;
       over.dst = uint32_t(args.a_addr + uint64_t(args.m - over.rows) * args.a_stride);
       over.dst_stride = args.a_stride;
     }
     over.src_stride = round_up(4 * over.cols, line);
     over.src = fp32_rows(space, over.rows, over.src_stride, 124, 134, &setup);
-
-    PostArgs of_c;
-    of_c.in_fmt = kKindInt32;
-    of_c.rows = args.m;
-    of_c.cols = args.n;
-    of_c.src = uint32_t(args.c_addr);
-    of_c.src_stride = args.c_stride;
-    of_c.dst_stride = args.c_stride;
-    of_c.dst = space.spad_take(of_c.rows * of_c.dst_stride);
+    uint32_t over_bytes = over.rows * over.dst_stride;
+    uint64_t over_copy = space.dest_take(over_bytes);
+    std::vector<Cmd> ring = {plan.matmul, cmd_post_full(space.tag++, over),
+                             cmd_store_row(space.tag++, over_copy, over.dst, over_bytes),
+                             load_fresh(space, plan.loads[1 - post_operand])};
+    uint64_t work = 2 * plan.work;
+    if (!c_mem) {
+      PostArgs of_c;
+      of_c.in_fmt = kKindInt32;
+      of_c.rows = args.m;
+      of_c.cols = args.n;
+      of_c.src = uint32_t(args.c_addr);
+      of_c.src_stride = args.c_stride;
+      of_c.dst_stride = args.c_stride;
+      of_c.dst = space.spad_take(of_c.rows * of_c.dst_stride);
+      ring = ring + plan.stores;
+      ring.push_back(cmd_post_full(space.tag++, of_c));
+      ring.push_back(store_of(space, of_c.dst, of_c.rows * of_c.dst_stride));
+      work += of_c.rows * of_c.cols / tb.cfg.lanes;
+    }
     mm_run(tb, setup, plan.work);
 
-    uint32_t over_bytes = over.rows * over.dst_stride;
-    uint32_t of_c_bytes = of_c.rows * of_c.dst_stride;
-    std::vector<Cmd> ring = {plan.matmul, cmd_post_full(space.tag++, over),
-                             load_fresh(space, plan.loads[1 - post_operand])};
-    ring = ring + plan.stores;
-    ring.push_back(cmd_post_full(space.tag++, of_c));
-    ring.push_back(store_of(space, of_c.dst, of_c_bytes));
-    ring.push_back(store_of(space, over.dst, over_bytes));
-    tb.note(std::string("post-process over ") + (post_operand ? "B" : "A") + ", load into " +
-            (post_operand ? "A" : "B"));
-    mm_run(tb, ring, 2 * plan.work + of_c.rows * of_c.cols / tb.cfg.lanes);
+    if (c_mem) {
+      tb.axi.cfg.min_latency = 400;
+      tb.axi.cfg.max_latency = 400;
+      tb.axi.cfg.arready_rate = 1.0;
+      tb.axi.cfg.awready_rate = 1.0;
+      tb.axi.cfg.wready_rate = 1.0;
+      tb.axi.cfg.rvalid_rate = 1.0;
+      tb.axi.cfg.bvalid_rate = 1.0;
+    }
+    uint64_t record = tb.model.cq_base() + 8ull * tb.model.tail();
+    tb.axi.watches.clear();
+    size_t copy_watch = tb.axi.watch(over_copy, over_copy + over_bytes);
+    size_t record_watch = tb.axi.watch(record, record + 8);
+    uint64_t start = tb.cycle;
+    mm_run(tb, ring, work);
+    const AddrWatch& copy = tb.axi.watches[copy_watch];
+    const AddrWatch& done = tb.axi.watches[record_watch];
+    uint64_t copy_aw = copy.write_seen ? copy.first_aw - start : 0;
+    uint64_t record_aw = done.write_seen ? done.first_aw - start : 0;
+    std::string what = std::string("post-process over ") + (post_operand ? "B" : "A") + " with C in " +
+                       (c_mem ? "memory" : "the scratchpad");
+    tb.note(what + ": first write of its stored result at cycle " + std::to_string(copy_aw) +
+            ", matmul record AW at " + std::to_string(record_aw));
+    if (c_mem)
+      tb.check(copy.write_seen && done.write_seen && copy_aw < record_aw,
+               what + ": its result was stored from cycle " + std::to_string(copy_aw) +
+                   ", not before the matmul's completion record at " + std::to_string(record_aw));
   }
 }
 
@@ -281,7 +315,8 @@ Watched watched(Tb& tb, size_t load_watch, size_t record_watch, size_t errors_be
   const AddrWatch& record = tb.axi.watches[record_watch];
   if (load.read_seen) seen.load_ar = load.first_ar - start;
   if (record.write_seen) seen.record_aw = record.first_aw - start;
-  if (tb.axi.error_events.size() > errors_before) seen.error = tb.axi.error_events[errors_before].cycle - start;
+  if (tb.axi.error_events.size() > errors_before)
+    seen.error = tb.axi.error_events[errors_before].cycle - start;
   return seen;
 }
 
@@ -345,14 +380,16 @@ JM_TEST(err_release_load) {
     Watched seen = watched(tb, load_watch, record_watch, errors_before, start);
     tb.note("round " + std::to_string(round) + ": " + watched_text(seen));
     tb.check(tb.model.halted(), "the model did not halt on the error");
+    uint8_t matmul_status = model_status(tb, matmul_slot);
+    uint8_t load_status = model_status(tb, (matmul_slot + 1) % tb.slots);
     if (round < 2) {
-      tb.check(model_status(tb, matmul_slot) == kDone && model_status(tb, (matmul_slot + 1) % tb.slots) == kFailed,
+      tb.check(matmul_status == kDone && load_status == kFailed,
                "the model did not complete the matmul and fail the load");
       tb.check(seen.load_ar && seen.error && seen.record_aw && seen.error < seen.record_aw,
                "the load's error did not arrive before the matmul's completion record, the case "
                "was not reached");
     } else {
-      tb.check(model_status(tb, matmul_slot) == kFailed && model_status(tb, (matmul_slot + 1) % tb.slots) == kCancelled,
+      tb.check(matmul_status == kFailed && load_status == kCancelled,
                "the model did not fail the matmul and cancel the load");
       tb.check(seen.load_ar && seen.error && seen.load_ar < seen.error,
                "the load into A had not started at the matmul's C write error, the case was not reached");
