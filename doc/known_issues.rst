@@ -149,9 +149,9 @@ Limits of what is built
        still take the old lines if the post-processor is busy without a
        gap (for example with back-to-back post-process commands) from the
        last drain of the first matmul to the first drain of the second,
-       and no drain with other vectors comes between. ``order_vector_reload``
-       fails on this case (Failing tests below). A command id in the tag
-       would close it.
+       and no drain with other vectors comes between.
+       ``order_vector_reload`` fails on this case (Failing tests below).
+       A command id in the tag would close it.
    * - Staging buffers and a matmul's A and A scales are released by
        counting launched rows (``feed_regs_row_launch``), and B and the
        B scales by counting weight loads (``feed_seq_wt_loaded``).
@@ -284,10 +284,10 @@ seeds of ``top_small.list``, and the large build has not been run.
        vector at 0x1A00 (16 FP32 values near 2^-16) with the bias vector
        at 0x1A40 (1/8 to 1/2), and 128 rows of FP32 source at 0x2A80,
        loaded from memory at 0x40000000 (A, random bytes), 0x40001000
-       (B, random bytes) and 0x40002000 (vectors). The new vectors are at 0x40003000.
-       The ring is slot 4 a matmul (M = 64, N = C = 16, K = 16, FP32
-       output with chan_scale and bias, vec_addr 0x1A00, C at 0xA00),
-       slot 5 a post-process of 128 rows of 32 FP32 values to E4M3
+       (B, random bytes) and 0x40002000 (vectors). The new vectors are at
+       0x40003000. In the ring, slot 4 holds a matmul (M = 64, N = C =
+       16, K = 16, FP32 output with chan_scale and bias, vec_addr
+       0x1A00, C at 0xA00), slot 5 a post-process of 128 rows of 32 FP32 values to E4M3
        (1,024 beats), slot 6 a load of new vectors over 0x1A00 (scales
        near 2^-8, biases of -2 to -4), slot 7 the same matmul into C at
        0x1A80, slots 8 to 14 seven more such post-processes, and stores
@@ -297,9 +297,9 @@ seeds of ``top_small.list``, and the large build has not been run.
        should be 0x40732768 and is 0x3E921392, and element (0, 1), sum
        -18,544, should be 0xC2DBFEF7 and is 0x3CDDEA40. The second
        matmul took the vector lines that the first matmul's drain had
-       read, the case of the limit above. The other two rounds (M = 600 with K = 2R, and M = 200
-       with K = 4R) fail the same way in all of their 9,600 and 3,200
-       outputs.
+       read, the case of the limit above. The other two rounds (M = 600
+       with K = 2R, and M = 200 with K = 4R) fail the same way in all of
+       their 9,600 and 3,200 outputs.
 
 Specification points decided by the model
 -----------------------------------------
