@@ -8,35 +8,36 @@ a doorbell. The engine fetches, runs and retires them in order and writes
 a completion record for each.
 
 ```
-            AXI4-Lite                           AXI4 master (512 / 128 bits)
-                |                                          |
-           +---------+      +------------------+      +------------+
-  irq <----| jm_regs |<---->| jm_cmd  (jm_sb)  |<---->| jm_axi_mst |
-           +---------+      +------------------+      +------------+
-                             |        |        |            ^
-                    load/store   matmul   post-process       |
-                             v        v        |            |
-                       +--------+ +--------+   |            |
-                       | jm_dma |<| jm_seq |   |            |
-                       +--------+ +--------+   |            |
-                          |   |        |       |            |
-                          |   +--------|-------|------------+
-                          v            v       v
-                    +-----------------------------------+
-                    |              jm_spad              |
-                    +-----------------------------------+
-                          |                   ^
-                          v                   |
-                    +---------+       +-------------------+
-                    | jm_feed |       | jm_vpu  (jm_sfu)  |
-                    +---------+       +-------------------+
-                          |                   ^
-                          v                   |
-                    +-------------+      +--------+
-                    | jm_pe_array |----->| jm_acc |
-                    | jm_colred   |      +--------+
-                    +-------------+
+            AXI4-Lite                                     AXI4 master (512 / 128 bits)
+                |                                                      |
+           +---------+      +---------------------------------+   +------------+
+  irq <----| jm_regs |<---->|          jm_cmd, jm_sb          |<->| jm_axi_mst |
+           +---------+      +---------------------------------+   +------------+
+                               |   ^        |   ^        |   ^          ^
+                    load, store|   |  matmul|   |  post- |   |          |
+                               v   |        v   | process|   |          |
+                           +--------+   +--------+   +-----------+      |
+                           | jm_dma |<--| jm_seq |   |  jm_vpu   |      |
+                           |        |   +--------+   | (jm_sfu)  |      |
+                           +--------+                +-----------+      |
+                            |  ^  |                    ^  |  ^          |
+                            |  |  +--------------------|--|--|----------+
+                            v  |                       |  v  |
+                     +-------------------------------------+ |
+                     |               jm_spad               | |
+                     +-------------------------------------+ |
+                            |                                |
+                            v                                |
+                       +---------+   +-------------+   +----------+
+                       | jm_feed |-->| jm_pe_array |-->|  jm_acc  |
+                       +---------+   | jm_colred   |   +----------+
+                                     +-------------+
 ```
+
+The arrows back into `jm_cmd` and `jm_sb` carry completions and the early
+release of scratchpad ranges. The sequencer also hands passes to the
+feeder and drains to the accumulator and the post-processor, and it reads
+operands from memory and stores C through its own DMA queue.
 
 ## Features
 
@@ -46,21 +47,23 @@ a completion record for each.
 | Command ring with prefetch, decode with field checks, in-order retirement, one record per command | built, tested at the top level (both builds) |
 | Fence, interrupt, semaphore wait and signal (add or memory write) | built, tested at the top level (both builds) |
 | Errors with cancel and halt, CLEAR_ERROR, abort with drain | built, tested at the top level (both builds) |
-| AXI4 master with per-requester IDs, 64 reads and 32 writes outstanding | built |
+| AXI4 master with per-requester IDs, 64 reads and 32 writes outstanding | built, tested at the top level (small build) |
 | DMA loads and stores of one to three dimensions, byte-unaligned, 1 beat per cycle | built, unit testbench on both builds |
 | Banked scratchpad, XOR bank hash, per-bank arbitration with a wait bound, read-merge-write | built, unit testbench on both builds |
 | INT8, FP8 (E4M3, E5M2, mixed) and FP4 (E2M1) matmul with E8M0 block scales | built, tested at the top level (both builds) |
 | Exact 32-element block sums rounded once to FP32, FP32 accumulation in ascending K | built, tested at the top level against the model, ml-dtypes and SoftFloat |
 | Output conversion to FP32, BF16, E4M3, E5M2, INT8 or raw INT32 with channel scale, bias and overflow mode | built, tested at the top level (small build) |
-| Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax | built, tested at the top level (small build) |
+| Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax, channel vectors held after the first row | built, tested at the top level (small build) and in the post-processor testbench (both builds) |
 | Special-function unit: exp, tanh, sigmoid, GELU, SiLU, reciprocal, reciprocal square root (CORDIC) | built, unit testbench on both lane counts, accuracy sweep |
-| Region scoreboard (`jm_sb`), with early release of load, store and matmul operand ranges | built with its unit testbench and proofs, in the command processor; early release tested at the top level (small build) |
+| Region scoreboard (`jm_sb`), with early release of load, store and matmul operand ranges | built with its unit testbench and proofs, beside the command processor; early release tested at the top level (small build) |
 | Concurrent engine commands, pipelined completion records | built, tested at the top level (small build) and in the control testbench (both builds) |
-| Matmul operands A, B and C in memory through a double-buffered staging region, batches, C stored in 64-row groups behind the drain | built, tested at the top level (small build; large build see below) and in the sequencer testbench (both builds) |
+| Matmul operands A, B and C in memory through a staging region, B panels of up to four N tiles, batches, C stored in 64-row groups through a ring behind the drain | built, tested at the top level (small build), by `make perf` (both builds) and in the sequencer testbench (both builds) |
 | Transposed A (double-buffered transpose buffer) and transposed B (column-wise weight load) for every format | built, tested at the top level (small build) and in the feeder testbench (both builds) |
 
-`doc/known_issues.rst` lists every missing feature, every test that fails or
-cannot run, and every missed target.
+The large-build top-level tests were last run in full on commit c78db7c
+and only in part since (`doc/known_issues.rst`, Verification).
+`doc/known_issues.rst` lists every missing feature, every
+test that fails or cannot run, and every missed target.
 
 ## Documents
 
@@ -68,7 +71,8 @@ cannot run, and every missed target.
 |---|---|
 | `doc/interface.rst` | ports, registers, commands, records, ordering, errors, numerics |
 | `doc/architecture.rst` | microarchitecture |
-| `doc/design_review.rst` | review findings with fixes and covering tests |
+| `doc/units/` | one document per unit: structure, ports, rates, proofs and unit tests |
+| `doc/design_review.rst` | design review cases with their fixes and the tests or runs that check them |
 | `doc/known_issues.rst` | missing features, failing tests, missed targets |
 | `dv/tests/README.rst` | test plan |
 | `sw/jm_mxu_regs.h` | register and command definitions for software |
@@ -146,7 +150,7 @@ packages.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Array utilization, 512 cubed INT8 in scratchpad, large build | 90% | 93.1% | `make perf PERF_BUILDS=large` |
+| Array utilization, 512 cubed INT8 in scratchpad, large build | 90% | 93.1% (commit cf29828) | `make perf PERF_BUILDS=large` |
 | Array utilization, 512 cubed INT8 in scratchpad, small build | 90% | missed, the operands do not fit in 256 KiB (95.4% streamed from memory at 1-cycle latency on commit 74331bd, not the target) | `make perf PERF_BUILDS=small` |
 | Array utilization, operands in memory, 200-cycle latency, large build | 80% | 81.1% (commit 907a750; 73.0% at 1b764d8 before the B panels and the C ring) | `make perf PERF_BUILDS=large` |
 | Array utilization, operands in memory, 200-cycle latency, small build | 80% | 92.9% (commit 74331bd) | `make perf PERF_BUILDS=small` |
