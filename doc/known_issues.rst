@@ -21,13 +21,7 @@ Features not built
        drain and store follow the last pass.
    * - Layouts of most units
      - ``make pnr`` is built, and the units without a result are listed
-       under Layout. ``make formal`` is part of CI and
-       runs every SymbiYosys task of the scoreboard, the command
-       processor, the scratchpad arbiter and the DMA, each with a
-       wall-clock limit that fails the target. The command processor's
-       order and stop tasks and the DMA's order task are bounded proofs,
-       listed below. ``make JOBS=3 formal`` passed in 512 s on commit
-       471be5b, on a machine with a load average of 30 to 47.
+       under Layout.
 
 Limits of what is built
 -----------------------
@@ -65,7 +59,8 @@ Limits of what is built
        and at most RESERVED (2) such ranges may be held at a time.
      - ``jm_sb`` makes younger entries wait for such a range, but a younger
        command that was already granted is not stopped, and more tile
-       ranges than reserved entries can deadlock a full table.
+       ranges than reserved entries can deadlock a full table. No unit of
+       ``jm_mxu_top`` registers such a range.
    * - A strided scratchpad range is registered in the scoreboard as its
        bounding range.
      - Two commands whose strided ranges interleave without sharing a
@@ -117,10 +112,6 @@ Limits of what is built
      - An OKAY response frees its slot in the cycle it arrives, which one
        record per cycle with four outstanding needs. Neither ``jm_cmd``
        nor a top has been synthesized with it.
-   * - The output queue of decode puts a two-way multiplexer, selected by
-       a flop, in front of the issue logic.
-     - Neither ``jm_cmd`` nor a top has been synthesized since this
-       change, so its timing at 2.08 ns is not known.
    * - A matmul that stages operands starts while buffers of earlier
        matmuls are held only when its buffers lie outside theirs or have
        exactly the same slot addresses. Otherwise it waits until every
@@ -658,6 +649,17 @@ Verification
        parameters, because Verilator rebuilds a parameterized hierarchical
        block inside its parent. CI runs the top-level tests and the array
        test on the small build.
+   * - ``make formal``
+     - Part of CI. It runs every SymbiYosys task of the scoreboard, the
+       command processor, the scratchpad arbiter and the DMA, each with a
+       wall-clock limit that fails the target. The command processor's
+       order and stop tasks and the DMA's order task are bounded proofs
+       (Limits above). ``make JOBS=3 formal`` passed in 512 s on commit
+       471be5b, on a machine with a load average of 30 to 47. The early
+       release of the DMA and the sequencer, the record writer with its
+       stage (commit b8f9d5d, cover task to 13 cycles) and the DMA
+       proof's stand-in with the store release outputs (commit eb449e0)
+       came after that run.
    * - ``make test-top`` on commit 5e1142c (command processor timing)
      - Run in part. ``make test-ctrl`` passed on both builds (three seeds
        each), and 103 of the 107 tests of ``top_small.list`` passed,
@@ -680,9 +682,12 @@ Verification
        which runs it on the RTL, has not been run to a result, so its
        stimulus and checks are not yet shown to pass on a working design.
    * - Post-process command on the large build
-     - Covered only by ``make test-top-large`` outside CI, which passes
-       the conversion, post-process and softmax tests of
-       ``top_large.list``. CI runs them on the small build.
+     - Run at the top level only by ``make test-top-large`` outside CI,
+       whose conversion, post-process and softmax tests passed in the full
+       run of commit c78db7c, before the held vector lines and the drain's
+       column-bounded vector reads. ``make test-vpu`` runs the large
+       post-processor with both. CI runs the top-level tests on the small
+       build.
    * - ``make coverage`` on the whole of ``make test``
      - Not run to its end. The report was run on the coverage files of
        ``make test-sb``, ``make test-spad``, ``make test-pe``,
@@ -789,22 +794,23 @@ Verification
        loads and post-processes instead, and the share of refused feeder
        requests in it is not known. The 30% to 80% refusal case is run by
        ``make test-feed`` only.
-   * - Matmuls with operands in memory, batches or transposes on the large
-       build
+   * - Matmuls with operands in memory, batches, transposes and concurrent
+       dispatch on the large build
      - The top-level tests that run them (``mm_placements``, ``mm_batch``,
        ``mm_trans_*``, ``mm_mem_slow_memory``, ``mm_dr7_u8_mem``,
        ``mm_staging_edges``, ``mm_staging_trans_edges``,
-       ``err_mm_prefetch``, ``err_mm_c_store`` and others) were run on the
-       small build only. The large-build staging sizes of the staging tests
-       were worked by hand and agree with the model, but not yet with the
-       design. ``make test-seq`` runs the sequencer on both
+       ``err_mm_prefetch``, ``err_mm_c_store``,
+       ``conc_load_matmul_overlap``, ``dma_load_stream_rate``,
+       ``dr14_younger_error_in_flight``, ``dr3_error_array_busy`` and
+       others) last ran on the large build in the full run of commit
+       c78db7c. 21 memory, transpose, error and concurrency tests ran
+       there again at commit 1b764d8 (above). They have not
+       run there with the B panels, the C ring, the early release, the
+       split sequencer, the record writer's stage or the held vector
+       lines. On the large top, ``make perf PERF_BUILDS=large`` ran
+       ``gemm_512_memory`` on commit 907a750. ``make test-seq`` and
+       ``make test-ctrl`` run the sequencer and the control path on both
        builds against stand-ins.
-   * - Concurrent dispatch on the large build
-     - ``conc_load_matmul_overlap``, ``dma_load_stream_rate``,
-       ``dr14_younger_error_in_flight`` and ``dr3_error_array_busy`` were
-       run on the small build only. ``make test-ctrl`` covers concurrent
-       dispatch, grants, DR-3, DR-14 and record pipelining on both builds
-       with engine stand-ins.
    * - ERR_ADDR at the top level
      - It is accepted when it is the address of any burst or beat that got
        an error response in the run, not only of one that belongs to the
@@ -894,8 +900,9 @@ Targets
        memory at 1-cycle latency (``gemm_512_streamed``), which is not the
        in-scratchpad figure.
    * - 90% in scratchpad, large build
-     - Met. ``make perf PERF_BUILDS=large`` measured 93.1% on the 512 x
-       512 x 512 INT8 GEMM with INT8 C and A, B and C in the scratchpad.
+     - Met. ``make perf PERF_BUILDS=large`` measured 93.1% on commit
+       cf29828 for the 512 x 512 x 512 INT8 GEMM with INT8 C and A, B and
+       C in the scratchpad.
        The reduced 512 x 256 x 512 GEMM with INT32 C beside it, which is
        not the target, gives 87.2%, because its drain of four-byte
        results bounds the tiles.
@@ -906,10 +913,10 @@ Targets
        B and C in memory, INT8 C and the whole scratchpad as staging
        region (``gemm_512_memory``). Its ``perf_gemm_512_memory`` test
        run alone gave 87.6% (598,274 cycles) with the one-beat B panels
-       of commit aac8947. ``make seq-rate`` estimates 93.6%. The merge of
-       the operand release and the split of ``jm_seq`` (commit 2b39388)
-       pass ``make test-seq`` but have not been run at the top level,
-       neither by ``make perf`` nor by ``make test-top``.
+       of commit aac8947. ``make seq-rate`` estimates 93.6%. The operand
+       release and the split of ``jm_seq`` (commit 2b39388) came after
+       that run. They pass ``make test-seq``, and the large top ran them
+       in ``make perf`` on commit 907a750.
    * - 80% with operands from memory at 200-cycle latency, large build
      - Met. ``make perf PERF_BUILDS=large`` measured 81.1% (ACTIVE 32,768
        in 40,422 cycles) on commit 907a750 for ``gemm_512_memory`` (A, B
