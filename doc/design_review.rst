@@ -1,11 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who worked
-concrete cases through it. Each row gives the failing case, its severity,
-the fix taken into the architecture (or the reason for none) and the test
-or run that covers it. A covering test named "planned" does not exist yet.
-The state of every test is in ``dv/tests/README.rst``.
+Before design work, concrete cases were worked through the architecture.
+Each row gives a failing case, its severity, the fix taken into the
+architecture (or the reason for none) and the tests or runs that check it.
+The state of every test is in ``dv/tests/README.rst`` and
+``doc/known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -29,7 +29,9 @@ The state of every test is in ``dv/tests/README.rst``.
        into A after the matmul, small build); ``make test-ctrl``
        concurrent (every engine handshake checked against the ranges of
        older unfinished commands); ``make test-sb`` and ``make formal-sb``
-       (scoreboard unit, ordering proved by induction)
+       (scoreboard unit, ordering proved by induction for tables of 3 and
+       8 entries); ``jm_release_chk`` in every top-level test (no unit
+       touches a range its command has released)
    * - DR-2
      - high
      - A load at the DMA queue head waits for a running matmul's read of
@@ -37,8 +39,10 @@ The state of every test is in ``dv/tests/README.rst``.
        A post-process holding the post-processor blocks the matmul's last
        drain.
      - A waiting command holds no engine. The sequencer's prefetch and
-       store traffic has its own DMA queue, served first. Scoreboard
-       entries are reserved for the oldest command's tiles.
+       store traffic has its own DMA queue, served first, and a waiting
+       load or store is passed by at most four of its descriptors.
+       Scoreboard entries are reserved for the oldest command, so it can
+       register while younger commands fill the table.
      - top-level ``dr2_b_mem_resident_a`` (matmul with B in memory and
        resident A, a load into A and a post-process of C, small build);
        top-level ``pp_dr2_drain`` (post-process commands
@@ -70,10 +74,11 @@ The state of every test is in ``dv/tests/README.rst``.
        record, and a completion ring base that decodes to DECERR makes
        the cancel sweep loop.
      - Record errors have their own causes. RETIRED advances only on OKAY,
-       no record is written after a failed one, and the slot of the first
-       command without a record is latched.
+       no record is issued once a record write has failed (at most three
+       issued behind it may still land), and the slot of the first command
+       without a record is latched.
      - top-level ``err_record`` (small build); ``make test-ctrl`` record
-       error with resume
+       error with records in flight, and resume
    * - DR-5
      - high
      - Matmul E4M3 x E4M3 followed by E5M2 x E4M3 while rows of the first
@@ -140,12 +145,17 @@ The state of every test is in ``dv/tests/README.rst``.
      - 512 cubed INT8 with C stored to memory: the last tile's store waits
        for its whole drain (about 88%). With operands in memory the first
        N tile waits for all of A (about 80%).
-     - Drain and store proceed in row groups. The first N tile runs in
-       64-row sub-tiles behind the arriving A panel, the last tile in
-       shorter sub-tiles.
+     - Drain and store proceed in row groups. With a resident A the first
+       N tile runs in sub-tiles of T_MIN rows (64 large, 32 small) behind
+       the arriving A, and the last N tile halves its tiles when a tile has
+       more than 8 passes. B is read in
+       panels of up to four N tiles, and C passes through a ring of 32
+       units.
      - ``make perf`` (``gemm_512_spad`` against 90% in the scratchpad,
-       ``gemm_512_memory`` against 80% with A, B and C in memory at
-       200-cycle latency, both builds);
+       93.1% on the large build at commit cf29828; ``gemm_512_memory``
+       against 80% with A, B and C in memory at 200-cycle latency, 81.1%
+       on the large build at commit 907a750 and 92.9% on the small build
+       at commit 74331bd);
        ``make seq-rate`` estimates the schedule against timing
        stand-ins. C is stored in row groups behind the drain. Every
        matmul with more than 8 passes per tile halves the tiles of its
@@ -162,8 +172,8 @@ The state of every test is in ``dv/tests/README.rst``.
        and CORDIC stage synthesized once.
      - ``make synth``, small top at 69ba53a (2,615,237 cells with its
        blocks as timing models) and large top at 36dce41; ``make pnr``,
-       PE and CORDIC stage routed at both corners, the other units not
-       yet run (``doc/known_issues.rst``, Layout)
+       PE and CORDIC stage routed at both corners, the other units
+       without a result (``doc/known_issues.rst``, Layout)
    * - DR-12
      - high
      - The small build cannot hold the 512 KiB of operands of the 512 cubed
