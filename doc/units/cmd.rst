@@ -120,7 +120,7 @@ Decode computes every scratchpad range of a command as the bounding range [base,
 
 ``jm_cmd_ranges`` sends the used ranges of one command to the scoreboard, lowest region first, and marks the last one. It takes the next command in the cycle its last beat is accepted, so a command with one range registers in one cycle. A full table holds the beat and so stalls issue, never a dispatched command.
 
-The table has SB_ENTRIES (26) entries, SB_RESERVED (2) of them kept for the oldest command. A matmul or post-process uses at most six ranges, so four of them fit beside the reserved entries. The scoreboard takes three releases per cycle.
+The table has SB_ENTRIES (26) entries, SB_RESERVED (2) of them kept for the oldest command. A matmul or post-process uses at most six ranges, so four of them fit beside the reserved entries. The command processor drives three of the scoreboard's seven release ports, one per engine.
 
 Dispatch
 --------

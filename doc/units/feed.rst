@@ -27,7 +27,7 @@ The feeder (``jm_feed``) turns each pass from the sequencer into one weight tile
    * - ``jm_feed_skew``
      - folded skew delay lines
    * - ``jm_feed_pkg``
-     - line metadata and format helpers
+     - line metadata and format functions
 
 
 Pass shapes

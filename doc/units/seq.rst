@@ -360,7 +360,7 @@ On the large top at commit 907a750, ``make perf PERF_BUILDS=large`` gives 81.1% 
 
 Against the schedule of commit 9e084a5 (one-beat B panels, one C buffer per tile, 64 writes in flight in the stand-in), the large build's 1,023 KiB row with INT32 C moved from 89.4% to 90.3% although the stand-in's writes are now half as fast, and the small build's 255 KiB row from 88.4% to 92.1%. The back-to-back rows on the large build lost 2% to 6% (63.0% and 61.8% before). A 256-column matmul has four N tiles, so its panels are two N tiles wide, and each command's first panel is twice as long to read before its first pass. With a resident A the next command still waits for both A credits, so every command pays that start.
 
-On the small build the block measured 92.9% (below), against 93.6% that the stand-ins estimate. The ring changes the small build's schedule for this matmul only in the halved tiles of its last N tile, because A is streamed and every other tile is 512 rows high. The large build has not been measured with this schedule (doc/known_issues.rst). With panels of four N tiles the first pass of the large build waits for A rows 0 to 63 and a whole first panel (32 KiB and 128 KiB), about 2,700 cycles at one beat per cycle. The first N tile then reads the rest of A at the rate the array consumes it.
+On the small build the block measured 92.9% (below), against 93.6% that the stand-ins estimate. The ring changes the small build's schedule for this matmul only in the halved tiles of its last N tile, because A is streamed and every other tile is 512 rows high. With panels of four N tiles the first pass of the large build waits for A rows 0 to 63 and a whole first panel (32 KiB and 128 KiB), about 2,700 cycles at one beat per cycle. The first N tile then reads the rest of A at the rate the array consumes it.
 
 Measured in the block
 ---------------------

@@ -295,6 +295,7 @@ lines takes more than one cycle per beat after its first row.
      - 0.500
      - 0.752
      - 0.800
+
 Verification
 ------------
 
