@@ -19,23 +19,24 @@ to the command processor in one struct (``jm_regs_cmd_t``). It receives
 status, error, head, retired count, semaphore values and interrupt events
 back in another (``jm_cmd_regs_t``).
 
-``jm_cmd`` fetches commands ahead of execution into a small buffer, one
-AXI beat per command on the large build and a four-beat burst on the small
-build. Decode checks every field and computes the scratchpad and memory
+``jm_cmd`` fetches up to eight commands ahead of execution into a buffer,
+one AXI beat per command on the large build and a four-beat burst on the
+small build. Decode checks every field and computes the scratchpad and memory
 extents of load, store and matmul commands in a pipeline of its own, so
 the multiplies of counts by strides do not share a cycle with anything
 else. Commands leave decode in ring order. Loads and stores go to the DMA
 as ``jm_dma_desc_t``, matmuls to the sequencer as ``jm_mm_desc_t``, and
 the other opcodes are executed in the command processor. Every scratchpad
-range of a command is registered in the region scoreboard in ring order,
+range of a command is registered in ring order in the region scoreboard
+(``jm_sb``, a block of its own beside the command processor),
 and loads and stores, matmuls and post-processes each wait in a queue of
 their own until the scoreboard grants them, so independent commands run at
 the same time (``doc/units/cmd.rst``). The DMA and the sequencer give back
 the ranges of loads, stores and matmul operands as soon as they have
 finished with them, and every other range is held until its command
 completes (``doc/units/sb.rst``). Retirement is in ring order and
-writes one 8-byte record per command through the AXI master, several at a
-time.
+writes one 8-byte record per command through the AXI master, with up to
+four record writes outstanding.
 
 ``jm_axi_mst`` merges four requesters onto the AXI4 master: command fetch
 and DMA reads on the read side, records and signal writes and DMA writes on
@@ -74,7 +75,11 @@ Compute path
 rows (one accumulator half) and K passes, K innermost and ascending. For
 each tile it takes an accumulator half through its ownership flag, hands
 the feeder one descriptor per pass and then hands the accumulator and the
-post-processor the tile's drain.
+post-processor the tile's drain. Operands in memory are read through the
+sequencer's own DMA queue into staging buffers in the scratchpad, A by
+tiles or held whole, B by K groups or in panels of up to four N tiles,
+and C is stored from a ring of staging rows in groups of 64 rows behind
+the drain (``doc/units/seq.rst``).
 
 ``jm_feed`` reads activation rows and weight rows through its scratchpad
 ports. Weights for the next pass are loaded into the idle weight register
@@ -113,4 +118,8 @@ tile's last-row marker has left the write port of the last column, and it
 releases the half when its last row has been read.
 
 ``jm_vpu`` takes drained rows through L lanes and writes them into the
-scratchpad as whole lines where it can.
+scratchpad as whole lines where it can. It also runs post-process commands
+on scratchpad rows through the same lanes. Every lane holds a
+special-function lane of ``jm_sfu`` (a pipelined CORDIC), and a
+post-process holds the channel scale and bias lines of its first row for
+the rows after it (``doc/units/vpu.rst``).
