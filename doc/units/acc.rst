@@ -76,14 +76,10 @@ Abort
 
 While ``cmd_eng_abort`` is 1 the update pipeline runs on. Rows that the feeder launched before the abort are still inside the array and invisible on the ports, so while a half is owned the accumulator first waits ARRAY_LAT + COLRED_LAT + 1 cycles (41 large, 17 small) from the first abort cycle, which is one cycle more than a row needs from the array edge to the column 0 port. ``jm_acc_abort_chk``, bound to the top, asserts that latency and that no row of a released half is left in the array or the reduction. With no half owned no row can be in flight and there is no wait, so an abort while idle still completes at once. Once that wait has passed and no update is on the ports or in any slice, the drain queue, the running drain and the row register are cleared and both ownership flags drop. ``acc_seq_idle`` is 1 when no update is on the ports or in a slice, no drain is queued or running, no row is waiting and, during an abort, the wait has passed.
 
-Post-processor
---------------
+Drain into the post-processor
+-----------------------------
 
-``jm_vpu`` drains one accumulator row in C/L = 4 cycles, L values per cycle, and writes raw INT32 results. Row r of a drain goes to scratchpad bytes ``c_addr + r*c_stride + 4n``, little-endian, for columns n < ``n_valid``. The line address of a row is kept as a running sum of ``c_stride``, so ``c_addr`` and ``c_stride`` must be multiples of the line size. The large build writes one 64-byte line per cycle. The small build gathers two cycles of 4 values into one 32-byte line. Bytes of columns at or past ``n_valid`` are masked, and a line that holds no valid column is not written.
-
-Writes leave through a two-entry queue, so ``spad_vpu_wr_ready`` may drop at any time. ``vpu_seq_done_valid`` pulses in the cycle after the last write of a drain has been accepted. ``vpu_spad_rd_valid`` stays 0. While ``cmd_eng_abort`` is 1 the post-processor accepts and drops new drains and accumulator rows, clears its queues and reports ``vpu_seq_idle`` = 1 once empty.
-
-The lane stage (``ctrl_s1``, ``lanes_s1``) sits between the row split and the line assembly. Conversion, scale and bias and the special functions are meant to be placed there.
+The post-processor (``doc/units/vpu.rst``) takes each drain from the sequencer and its rows from ``acc_vpu_row``, ceil(n_valid/L) beats of L values per row, which is C/L = 4 beats for a full row on both builds. ``make test-acc`` runs it with raw INT32 output. Row r of a drain then goes to scratchpad bytes ``c_addr + r*c_stride + 4n``, little-endian, for columns n < ``n_valid``. The large build writes one 64-byte line per beat, and the small build gathers two beats of 4 values into one 32-byte line. Bytes of columns at or past ``n_valid`` are masked. ``vpu_seq_done_valid`` pulses in the cycle after the last write of a drain has been accepted. While ``cmd_eng_abort`` is 1 the post-processor accepts and drops new drains and accumulator rows, clears its queues and reports ``vpu_seq_idle`` = 1 once empty.
 
 Verification
 ------------
@@ -104,7 +100,7 @@ Verification
    * - ``tb_acc``
      - large
      - 1, 2
-     - accumulator and post-processor against a reference model
+     - accumulator and post-processor (raw INT32 drains) against a reference model
    * - ``tb_acc``
      - small
      - 1, 2, 3, 4
