@@ -102,7 +102,7 @@ Limits of what is built
        memory answers a record in the cycle after its W beat. With one
        cycle of memory latency a ring of short commands retires at
        1.24 cycles per command on the large build (``make
-       test-ctrl``, issue rate).
+       test-ctrl``, issue rate, commit b8f9d5d).
      - At most four record writes may be outstanding, and with the
        register slices of the AXI master on AW, W and B a record returns
        four cycles after its address handshake at the earliest.
