@@ -170,19 +170,19 @@ Verification
    :header-rows: 1
 
    * - Test
-     - What it covers
+     - Case and check
    * - concurrent
-     - 300 random loads, stores, matmuls and post-processes over four scratchpad areas; fails unless two engines ran at once and a queue head waited for its grant
+     - 300 random loads, stores, matmuls and post-processes over four scratchpad areas. It fails unless two engines ran at once and a queue head waited for its grant.
    * - younger error
-     - DR-14: a long matmul and a younger independent load that gets SLVERR while the matmul runs; the matmul retires DONE, the load FAILED, the rest CANCELLED
+     - DR-14, a long matmul and a younger independent load that gets SLVERR while the matmul runs. The matmul retires DONE, the load FAILED and the rest CANCELLED.
    * - failing load with a waiter
-     - DR-3: a matmul waits for a load into its A operand and the load gets DECERR; the matmul never reaches the sequencer and retires CANCELLED
+     - DR-3, a matmul waits for a load into its A operand and the load gets DECERR. The matmul never reaches the sequencer and retires CANCELLED.
    * - pipelined records
-     - 24 waits at 150 cycles of memory latency must retire in fewer than 1,800 cycles with more than one record write outstanding
+     - 24 waits at 150 cycles of memory latency must retire in fewer than 1,800 cycles with more than one and at most four record writes outstanding
    * - abort with every engine busy
      - an abort while the DMA, the sequencer and the post-processor each hold a command, then a new ring
    * - record error with records in flight
-     - the record of slot 5 fails with later records in flight; earlier records are exact, slots 6 to 8 are either absent or exact, later ones absent, RING_HEAD stays at 5, and after CLEAR_ERROR every record is rewritten
+     - The record of slot 5 fails with later records in flight. Earlier records are exact, slots 6 to 8 are either absent or exact, later ones are absent and RING_HEAD stays at 5. After CLEAR_ERROR every record is rewritten.
    * - issue rate
      - 200 waits on a satisfied semaphore with a memory that takes and answers every request at once, failing above one cycle per issued command on the large build and four on the small build, then the same ring at one cycle of latency, printed only
 

@@ -55,7 +55,7 @@ operands from memory and stores C through its own DMA queue.
 | Output conversion to FP32, BF16, E4M3, E5M2, INT8 or raw INT32 with channel scale, bias and overflow mode | built, tested at the top level (small build) |
 | Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax, channel vectors held after the first row | built, tested at the top level (small build) and in the post-processor testbench (both builds) |
 | Special-function unit: exp, tanh, sigmoid, GELU, SiLU, reciprocal, reciprocal square root (CORDIC) | built, unit testbench on both lane counts, accuracy sweep |
-| Region scoreboard (`jm_sb`), with early release of load, store and matmul operand ranges | built with its unit testbench and proofs, beside the command processor; early release tested at the top level (small build) |
+| Region scoreboard (`jm_sb`), with early release of load, store and matmul operand ranges | built with its unit testbench and proofs, beside the command processor, early release tested at the top level (small build) |
 | Concurrent engine commands, pipelined completion records | built, tested at the top level (small build) and in the control testbench (both builds) |
 | Matmul operands A, B and C in memory through a staging region, B panels of up to four N tiles, batches, C stored in 64-row groups through a ring behind the drain | built, tested at the top level (small build), by `make perf` (both builds) and in the sequencer testbench (both builds) |
 | Transposed A (double-buffered transpose buffer) and transposed B (column-wise weight load) for every format | built, tested at the top level (small build) and in the feeder testbench (both builds) |
@@ -152,7 +152,7 @@ packages.
 |---|---|---|---|
 | Array utilization, 512 cubed INT8 in scratchpad, large build | 90% | 93.1% (commit cf29828) | `make perf PERF_BUILDS=large` |
 | Array utilization, 512 cubed INT8 in scratchpad, small build | 90% | missed, the operands do not fit in 256 KiB (95.4% streamed from memory at 1-cycle latency on commit 74331bd, not the target) | `make perf PERF_BUILDS=small` |
-| Array utilization, operands in memory, 200-cycle latency, large build | 80% | 81.1% (commit 907a750; 73.0% at 1b764d8 before the B panels and the C ring) | `make perf PERF_BUILDS=large` |
+| Array utilization, operands in memory, 200-cycle latency, large build | 80% | 81.1% at commit 907a750 (73.0% at 1b764d8, before the B panels and the C ring) | `make perf PERF_BUILDS=large` |
 | Array utilization, operands in memory, 200-cycle latency, small build | 80% | 92.9% (commit 74331bd) | `make perf PERF_BUILDS=small` |
 | FP8 and E2M1 rows into the array during a pass, small build | 1 row per cycle | 1.000 | `gemm_fp_rate` in `make test-top` |
 | exp, tanh, sigmoid in FP32, 1,000,000 points and exponent boundaries | 2 ULP | 0.500, 0.519, 0.500 ULP | `make sfu-accuracy` |
