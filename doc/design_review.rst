@@ -25,12 +25,12 @@ The state of every test is in ``dv/tests/README.rst`` and
      - Every scratchpad range of a command is registered at decode, in
        ring order, so age is ring order. A queue head enters its engine
        only when all its ranges are granted.
-     - top-level ``dr1_slow_loads`` (slow read data, fast writes, a load
-       into A after the matmul, small build); ``make test-ctrl``
+     - Top-level ``dr1_slow_loads`` (slow read data, fast writes, a load
+       into A after the matmul, small build). ``make test-ctrl``
        concurrent (every engine handshake checked against the ranges of
-       older unfinished commands); ``make test-sb`` and ``make formal-sb``
+       older unfinished commands). ``make test-sb`` and ``make formal-sb``
        (scoreboard unit, ordering proved by induction for tables of 3 and
-       8 entries); ``jm_release_chk`` in every top-level test (no unit
+       8 entries). ``jm_release_chk`` in every top-level test (no unit
        touches a range its command has released)
    * - DR-2
      - high
@@ -43,10 +43,10 @@ The state of every test is in ``dv/tests/README.rst`` and
        load or store is passed by at most four of its descriptors.
        Scoreboard entries are reserved for the oldest command, so it can
        register while younger commands fill the table.
-     - top-level ``dr2_b_mem_resident_a`` (matmul with B in memory and
-       resident A, a load into A and a post-process of C, small build);
-       top-level ``pp_dr2_drain`` (post-process commands
-       of C queued behind and between matmuls, small build); ``make
+     - Top-level ``dr2_b_mem_resident_a`` (matmul with B in memory and
+       resident A, a load into A and a post-process of C, small build).
+       Top-level ``pp_dr2_drain`` (post-process commands
+       of C queued behind and between matmuls, small build). ``make
        test-ctrl`` concurrent (heads wait for their grants outside the
        engines)
    * - DR-3
@@ -59,14 +59,14 @@ The state of every test is in ``dv/tests/README.rst`` and
        blocked semaphore wait is released, the array empties, every
        outstanding AXI transfer drains, then younger commands retire as
        CANCELLED.
-     - top-level ``dr3_load_error_waiter`` (SLVERR and DECERR on burst 5
+     - Top-level ``dr3_load_error_waiter`` (SLVERR and DECERR on burst 5
        of a load that a younger matmul waits on), ``err_load_read``,
        ``err_store_write``, ``err_fetch``, ``err_record``,
        ``err_signal_write``, ``err_random_reads``, ``abort_dma`` (small
-       build); ``dr3_load_error_mem_waiter`` (the same with B and C in
-       memory); ``dr3_error_array_busy`` (a
-       younger matmul in the array and a waiter behind it);
-       ``random_ring_errors``; DMA unit test error phases; ``make
+       build). ``dr3_load_error_mem_waiter`` (the same with B and C in
+       memory). ``dr3_error_array_busy`` (a
+       younger matmul in the array and a waiter behind it).
+       ``random_ring_errors``. DMA unit test error phases. ``make
        test-ctrl`` failing load with a waiter
    * - DR-4
      - high
@@ -77,7 +77,7 @@ The state of every test is in ``dv/tests/README.rst`` and
        no record is issued once a record write has failed (at most three
        issued behind it may still land), and the slot of the first command
        without a record is latched.
-     - top-level ``err_record`` (small build); ``make test-ctrl`` record
+     - Top-level ``err_record`` (small build). ``make test-ctrl`` record
        error with records in flight, and resume
    * - DR-5
      - high
@@ -88,9 +88,9 @@ The state of every test is in ``dv/tests/README.rst`` and
        each row and sets the mode in the PEs, reduction and accumulator.
        The drain waits for the last-row marker at the last column's write
        port.
-     - ``make test-acc`` (M = 1, drain after the last column);
-       ``make test-pe`` (formats switching row by row); top-level GEMMs
-       with M = 1 (small build); top-level ``gemm_fp_back_to_back``
+     - ``make test-acc`` (M = 1, drain after the last column).
+       ``make test-pe`` (formats switching row by row). Top-level GEMMs
+       with M = 1 (small build). Top-level ``gemm_fp_back_to_back``
        (six matmuls of five format pairs with no wait between them)
    * - DR-6
      - medium
@@ -99,7 +99,7 @@ The state of every test is in ``dv/tests/README.rst`` and
      - tanh returns x below 2^-12 and uses 1 - 2/(e^2|x| + 1) for large
        arguments with the sign applied last.
      - ``make test-sfu`` (``dr6`` run, RTL against the model and the exact
-       results); ``make sfu-accuracy`` (exponent boundaries, -0,
+       results). ``make sfu-accuracy`` (exponent boundaries, -0,
        subnormals and saturation)
    * - DR-7
      - medium
@@ -108,10 +108,10 @@ The state of every test is in ``dv/tests/README.rst`` and
      - The signedness travels with the accumulator, and unsigned sums
        convert as unsigned.
      - ``gemm_u8_u8_max_k`` at the largest K the scratchpad holds
-       (sums near 2^29, raw INT32); top-level ``cvt_dr7_u8_sum``
-       (K = 65,536 with transposed B, INT8 and FP32 outputs);
+       (sums near 2^29, raw INT32). Top-level ``cvt_dr7_u8_sum``
+       (K = 65,536 with transposed B, INT8 and FP32 outputs).
        ``cvt_uint32_limits`` (0xFE010000 and other UINT32 sums above 2^31
-       converted by a post-process); top-level ``mm_dr7_u8_mem``
+       converted by a post-process). Top-level ``mm_dr7_u8_mem``
        (K = 65,536 with A and B in memory, plain and transposed, sums
        from 0xE1000000 to 0xFE010000 as INT32, INT8, FP32 and BF16)
    * - DR-8
@@ -121,8 +121,8 @@ The state of every test is in ``dv/tests/README.rst`` and
        overwrites rows before they are drained.
      - Each accumulator half has an ownership flag taken by the sequencer
        and released by the drain. Tile time is max(passes x M, M x C / L).
-     - ``make test-acc`` (ownership, drain backpressure); top-level
-       ``gemm_chain`` (small build); top-level ``gemm_fp_short_k`` (one
+     - ``make test-acc`` (ownership, drain backpressure). Top-level
+       ``gemm_chain`` (small build). Top-level ``gemm_fp_short_k`` (one
        pass per tile, M = 513 and 600)
    * - DR-9
      - high
@@ -134,7 +134,7 @@ The state of every test is in ``dv/tests/README.rst`` and
        Transposed A is gathered a block at a time into a double buffer.
      - ``make test-feed`` (transposed A and B at 30%, 55% and 80%
        scratchpad refusal with every element checked, then no bubble
-       with the scratchpad free); top-level ``dr9_trans_contention``
+       with the scratchpad free). Top-level ``dr9_trans_contention``
        (transposed A, B and both for INT8, FP8 and E2M1 beside loads and
        post-processes, which stand in for refusals because the top level
        cannot force them) and
@@ -152,10 +152,10 @@ The state of every test is in ``dv/tests/README.rst`` and
        panels of up to four N tiles, and C passes through a ring of 32
        units.
      - ``make perf`` (``gemm_512_spad`` against 90% in the scratchpad,
-       93.1% on the large build at commit cf29828; ``gemm_512_memory``
+       93.1% on the large build at commit cf29828, and ``gemm_512_memory``
        against 80% with A, B and C in memory at 200-cycle latency, 81.1%
        on the large build at commit 907a750 and 92.9% on the small build
-       at commit 74331bd);
+       at commit 74331bd).
        ``make seq-rate`` estimates the schedule against timing
        stand-ins. C is stored in row groups behind the drain. Every
        matmul with more than 8 passes per tile halves the tiles of its
@@ -171,7 +171,7 @@ The state of every test is in ``dv/tests/README.rst`` and
        reduced sizes. make synth is hierarchical with the PE, FP32 adder
        and CORDIC stage synthesized once.
      - ``make synth``, small top at 69ba53a (2,615,237 cells with its
-       blocks as timing models) and large top at 36dce41; ``make pnr``,
+       blocks as timing models) and large top at 36dce41. ``make pnr``,
        PE and CORDIC stage routed at both corners, the other units
        without a result (``doc/known_issues.rst``, Layout)
    * - DR-12
@@ -203,11 +203,11 @@ The state of every test is in ``dv/tests/README.rst`` and
        halt. Abort alone stops everything at once. Queue heads older than
        the failing command are still dispatched, and the drain starts when
        the FAILED record has been written.
-     - top-level ``err_younger_during_matmul`` (small build);
+     - Top-level ``err_younger_during_matmul`` (small build).
        ``dr14_mem_matmul_younger_error`` (A and C in memory, SLVERR
-       halfway through a younger load, small build);
+       halfway through a younger load, small build).
        ``dr14_younger_error_in_flight`` (the error must arrive while the
-       matmul has rows left); ``make test-ctrl`` younger error
+       matmul has rows left). ``make test-ctrl`` younger error
    * - DR-15
      - medium
      - Large build, FP4 with scales, M = 2, K = 32. A pass covers four
@@ -216,7 +216,7 @@ The state of every test is in ``dv/tests/README.rst`` and
      - Blocks that start at or past K take scale 127 on both operands in
        the feeder, and stored scale bytes past a row's last block are
        never used.
-     - rule in the specification; top-level ``gemm_fp_dr15`` (FP4 and
+     - Rule in the specification. Top-level ``gemm_fp_dr15`` (FP4 and
        FP8, M = 2, K = 32, 0xFF after each scale row, both builds)
    * - DR-16
      - medium
@@ -229,7 +229,7 @@ The state of every test is in ``dv/tests/README.rst`` and
        matmuls retire only after their last write response. The model
        and the random tests follow this rule, and every top-level
        comparison fails where two commands meet on memory without one.
-     - top-level ``order_fence``, ``random_ring``,
+     - Top-level ``order_fence``, ``random_ring``,
        ``random_ring_slow_memory``, ``random_ring_errors`` (small build)
    * - DR-17
      - high
@@ -239,7 +239,7 @@ The state of every test is in ``dv/tests/README.rst`` and
        old burst from the next one.
      - rst_n must reset the attached AXI port too. An engine-only reset is
        allowed only after an abort has drained every transfer.
-     - top-level ``reset_mid_traffic`` and ``reg_first_cycle_access``
+     - Top-level ``reset_mid_traffic`` and ``reg_first_cycle_access``
        (small build)
    * - DR-18
      - high
@@ -252,7 +252,7 @@ The state of every test is in ``dv/tests/README.rst`` and
        ARRAY_LAT + COLRED_LAT + 1 cycles from the start of the abort, so
        that rows already launched into the array reach the accumulator
        first.
-     - ``make test-acc`` (six mid-tile aborts); top-level
+     - ``make test-acc`` (six mid-tile aborts). Top-level
        ``abort_matmul`` and ``dr18_abort_mid_tile`` (aborts at a quarter,
        a half and three quarters of the first tile, small build), with
        ``jm_acc_abort_chk`` asserting that no row of a released half is
