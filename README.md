@@ -48,7 +48,7 @@ operands from memory and stores C through its own DMA queue.
 | Fence, interrupt, semaphore wait and signal (add or memory write) | built, tested at the top level (both builds) |
 | Errors with cancel and halt, CLEAR_ERROR, abort with drain | built, tested at the top level (both builds) |
 | AXI4 master with per-requester IDs, 64 reads and 32 writes outstanding | built, tested at the top level (small build) |
-| DMA loads and stores of one to three dimensions, byte-unaligned, 1 beat per cycle | built, unit testbench on both builds |
+| DMA loads and stores of one to three dimensions, byte-unaligned, 1 beat per cycle | built, tested at the top level (small build) and in the unit testbench (both builds) |
 | Banked scratchpad, XOR bank hash, per-bank arbitration with a wait bound, read-merge-write | built, unit testbench on both builds |
 | INT8, FP8 (E4M3, E5M2, mixed) and FP4 (E2M1) matmul with E8M0 block scales | built, tested at the top level (both builds) |
 | Exact 32-element block sums rounded once to FP32, FP32 accumulation in ascending K | built, tested at the top level against the model, ml-dtypes and SoftFloat |
@@ -62,8 +62,8 @@ operands from memory and stores C through its own DMA queue.
 
 The large-build top-level tests were last run in full on commit c78db7c
 and only in part since (`doc/known_issues.rst`, Verification).
-`doc/known_issues.rst` lists every missing feature, every
-test that fails or cannot run, and every missed target.
+`doc/known_issues.rst` lists every missing feature, every test that fails
+or cannot run, and every missed target.
 
 ## Documents
 
