@@ -837,11 +837,6 @@ Verification
        caught. Completion is not visible at the ports, so C and the
        channel vectors, held through the drain, are checked by results
        only.
-   * - Post-process with channel scale or bias alone
-     - ``pp_rate_scale_bias`` measured 0.967 source beats per cycle for
-       either on the small build, against one beat per cycle in the
-       specification. The test passes it at its figure of 0.95, and the
-       shortfall of 3.3% is not explained at the ports.
    * - New release and rate tests on the large build
      - ``order_release_a``, ``order_release_b``, ``order_release_held``,
        ``mm_drain_rate``, ``pp_rate_scale_bias`` and
