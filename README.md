@@ -96,7 +96,7 @@ even when a test failed.
 | `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit testbenches on both builds, small-build top-level tests |
 | `make coverage` | line and branch coverage of `rtl/` from the runs of `make test`, 90% of each, and every cover point of `dv/sva` hit (`dv/tests/README.rst`) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.csv` on the small build, and the equivalence proofs of the survivors that no test can catch (`dv/mutants/README.rst`) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.csv`, each applied to a copy of the tree and run on the small build, and the equivalence proofs of the survivors that no test can catch (`dv/mutants/README.rst`) |
 | `make formal` | every SymbiYosys task of the scoreboard, the command processor, the scratchpad arbiter and the DMA, each with a wall-clock limit (`dv/formal.mk`, properties in `doc/units/sb.rst`, `cmd.rst`, `spad.rst` and `dma.rst`) |
 
 Each of them first runs `make tools`, which fails when a tool is missing
