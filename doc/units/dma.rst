@@ -111,7 +111,7 @@ While ``cmd_eng_abort`` is 1 both queues are emptied, descriptors offered on eit
 Rates
 -----
 
-``make test-dma`` measures the rates with a memory model of fixed latency and no backpressure, with all descriptors offered back to back. The scratchpad accepts every request, or a random 90% of them where stated. A rate is the number of R or W beats divided by the cycles from the first beat to the last. The bound is one beat per cycle, or for bursts of b beats min(1, N b / (L + 8)) with N outstanding bursts (64 reads, 32 writes) and latency L, where 8 cycles cover the round trip outside the memory. A row also needs one cycle per scratchpad line that it touches, divided by the fraction of requests that the scratchpad accepts, and the bound includes that too. The test fails below 0.95 of the bound.
+``make test-dma`` measures the rates with a memory model of fixed latency and no backpressure, with all descriptors offered back to back. The scratchpad accepts every request, or a random 90% of them where stated. A rate is the number of R or W beats divided by the cycles from the first beat to the last. The bound is one beat per cycle, or for bursts of b beats min(1, N b / (L + 8)) with N outstanding bursts (64 reads, 32 writes) and latency L, where 8 cycles cover the round trip outside the memory. A row also needs one cycle per scratchpad line that it touches, divided by the fraction of requests that the scratchpad accepts, and the bound includes that too. The test fails below 0.95 of the bound. The figures below were measured on commit 6ed2abe and are the same for seeds 1, 2 and 3.
 
 .. list-table::
    :header-rows: 1

@@ -157,7 +157,7 @@ packages.
 | FP8 and E2M1 rows into the array during a pass, small build | 1 row per cycle | 1.000 | `gemm_fp_rate` in `make test-top` |
 | exp, tanh, sigmoid in FP32, 1,000,000 points and exponent boundaries | 2 ULP | 0.500, 0.519, 0.500 ULP | `make sfu-accuracy` |
 | exp, tanh, sigmoid in BF16 | 1 ULP | 0.500 ULP each | `make sfu-accuracy` |
-| DMA sustained rate, long load and store, 200-cycle latency, both builds | 1 beat per cycle | 1.000 beats per cycle | `make test-dma` |
+| DMA sustained rate, long load and store, 200-cycle latency, both builds | 1 beat per cycle | 1.000 beats per cycle (commit 6ed2abe) | `make test-dma` |
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | 0.142 ns at commit 69ba53a | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. At 9e084a5 synthesis stopped at the flow's memory guard, which dbb216e raises. | `make synth` |
