@@ -68,7 +68,7 @@ A ring of short commands is not limited by decode. Fetch reserves buffer space f
      - small
      - 4.00 (three seeds)
 
-The ``make test-ctrl`` rows were measured on commit b8f9d5d. The test fails above one cycle per command on the large build and four on the small build at zero latency. At one cycle of latency a record returns five cycles after its address handshake, so four outstanding records allow four commands per five cycles on the large build. The top-level test ``cmd_rate_waits`` applies the same limits to the cycles between the first and the last record W beat of 255 waits.
+The ``make test-ctrl`` rows were measured on commit b8f9d5d, and ``cmd_rate_waits`` gave 4.00 again on commit 6ed2abe. The test fails above one cycle per command on the large build and four on the small build at zero latency. At one cycle of latency a record returns five cycles after its address handshake, so four outstanding records allow four commands per five cycles on the large build. The top-level test ``cmd_rate_waits`` applies the same limits to the cycles between the first and the last record W beat of 255 waits.
 
 Issue
 -----
