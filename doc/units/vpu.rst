@@ -255,7 +255,8 @@ of the large build add the idle cycles given under Sizes.
 between the first and the last beat of one command, and again from the
 first beat of the second row, with FP32 input and output and a scratchpad
 that is always ready. It fails when a command whose vectors fit in the held
-lines takes more than one cycle per beat after its first row.
+lines takes more than one cycle per beat after its first row. The table was
+measured on commit 6ed2abe.
 
 .. list-table::
    :header-rows: 1
