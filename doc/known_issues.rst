@@ -661,6 +661,24 @@ Verification
        stage (commit b8f9d5d, cover task to 13 cycles) and the DMA
        proof's stand-in with the store release outputs (commit eb449e0)
        came after that run.
+   * - Unit and top-level runs on commit 6ed2abe
+     - ``make test-dma`` and ``make test-vpu`` passed on both builds.
+       ``release_operand_reload``, ``order_release_a``,
+       ``order_release_b``, ``order_release_held``,
+       ``cvt_gemm_fp8_outputs``, ``mm_staging_edges``,
+       ``pp_rate_scale_bias`` (1.000 source beats per cycle with scale,
+       bias or both) and ``cmd_rate_waits`` (4.00 cycles per command)
+       passed on the small build. The rest of ``top_small.list`` was not
+       run on this commit. ``make test-ctrl`` failed on both builds and
+       all three seeds in its abort test, at the ``jm_cmd_chk`` assertion
+       that the abort ends only after both engines were idle. The engine
+       stand-in of the control testbench (``jm_ctrl_tb_engine``) sets its
+       busy flag with blocking assignments, so its idle output can change
+       at the clock edge before ``jm_cmd_control`` samples it, while the
+       assertion sees the value before the edge. Run again with the error
+       limit raised, the large build's seed 1 gave the issue rates of the
+       command processor document (1.00, and 1.24 at one cycle of
+       latency) and the small build's 4.00.
    * - ``make test-top`` on commit 5e1142c (command processor timing)
      - Run in part. ``make test-ctrl`` passed on both builds (three seeds
        each), and 103 of the 107 tests of ``top_small.list`` passed,
