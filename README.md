@@ -8,35 +8,36 @@ a doorbell. The engine fetches, runs and retires them in order and writes
 a completion record for each.
 
 ```
-            AXI4-Lite                           AXI4 master (512 / 128 bits)
-                |                                          |
-           +---------+      +------------------+      +------------+
-  irq <----| jm_regs |<---->| jm_cmd  (jm_sb)  |<---->| jm_axi_mst |
-           +---------+      +------------------+      +------------+
-                             |        |        |            ^
-                    load/store   matmul   post-process       |
-                             v        v        |            |
-                       +--------+ +--------+   |            |
-                       | jm_dma |<| jm_seq |   |            |
-                       +--------+ +--------+   |            |
-                          |   |        |       |            |
-                          |   +--------|-------|------------+
-                          v            v       v
-                    +-----------------------------------+
-                    |              jm_spad              |
-                    +-----------------------------------+
-                          |                   ^
-                          v                   |
-                    +---------+       +-------------------+
-                    | jm_feed |       | jm_vpu  (jm_sfu)  |
-                    +---------+       +-------------------+
-                          |                   ^
-                          v                   |
-                    +-------------+      +--------+
-                    | jm_pe_array |----->| jm_acc |
-                    | jm_colred   |      +--------+
-                    +-------------+
+            AXI4-Lite                                     AXI4 master (512 / 128 bits)
+                |                                                      |
+           +---------+      +---------------------------------+   +------------+
+  irq <----| jm_regs |<---->|          jm_cmd, jm_sb          |<->| jm_axi_mst |
+           +---------+      +---------------------------------+   +------------+
+                               |   ^        |   ^        |   ^          ^
+                    load, store|   |  matmul|   |  post- |   |          |
+                               v   |        v   | process|   |          |
+                           +--------+   +--------+   +-----------+      |
+                           | jm_dma |<--| jm_seq |   |  jm_vpu   |      |
+                           |        |   +--------+   | (jm_sfu)  |      |
+                           +--------+                +-----------+      |
+                            |  ^  |                    ^  |  ^          |
+                            |  |  +--------------------|--|--|----------+
+                            v  |                       |  v  |
+                     +-------------------------------------+ |
+                     |               jm_spad               | |
+                     +-------------------------------------+ |
+                            |                                |
+                            v                                |
+                       +---------+   +-------------+   +----------+
+                       | jm_feed |-->| jm_pe_array |-->|  jm_acc  |
+                       +---------+   | jm_colred   |   +----------+
+                                     +-------------+
 ```
+
+The arrows back into `jm_cmd` and `jm_sb` carry completions and the early
+release of scratchpad ranges. The sequencer also hands passes to the
+feeder and drains to the accumulator and the post-processor, and it reads
+operands from memory and stores C through its own DMA queue.
 
 ## Features
 
@@ -46,21 +47,23 @@ a completion record for each.
 | Command ring with prefetch, decode with field checks, in-order retirement, one record per command | built, tested at the top level (both builds) |
 | Fence, interrupt, semaphore wait and signal (add or memory write) | built, tested at the top level (both builds) |
 | Errors with cancel and halt, CLEAR_ERROR, abort with drain | built, tested at the top level (both builds) |
-| AXI4 master with per-requester IDs, 64 reads and 32 writes outstanding | built |
-| DMA loads and stores of one to three dimensions, byte-unaligned, 1 beat per cycle | built, unit testbench on both builds |
+| AXI4 master with per-requester IDs, 64 reads and 32 writes outstanding | built, tested at the top level (small build) |
+| DMA loads and stores of one to three dimensions, byte-unaligned, 1 beat per cycle | built, tested at the top level (small build) and in the unit testbench (both builds) |
 | Banked scratchpad, XOR bank hash, per-bank arbitration with a wait bound, read-merge-write | built, unit testbench on both builds |
 | INT8, FP8 (E4M3, E5M2, mixed) and FP4 (E2M1) matmul with E8M0 block scales | built, tested at the top level (both builds) |
 | Exact 32-element block sums rounded once to FP32, FP32 accumulation in ascending K | built, tested at the top level against the model, ml-dtypes and SoftFloat |
 | Output conversion to FP32, BF16, E4M3, E5M2, INT8 or raw INT32 with channel scale, bias and overflow mode | built, tested at the top level (small build) |
-| Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax | built, tested at the top level (small build) |
+| Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax, channel vectors held after the first row | built, tested at the top level (small build) and in the post-processor testbench (both builds) |
 | Special-function unit: exp, tanh, sigmoid, GELU, SiLU, reciprocal, reciprocal square root (CORDIC) | built, unit testbench on both lane counts, accuracy sweep |
-| Region scoreboard (`jm_sb`), with early release of load, store and matmul operand ranges | built with its unit testbench and proofs, in the command processor; early release tested at the top level (small build) |
+| Region scoreboard (`jm_sb`), with early release of load, store and matmul operand ranges | built with its unit testbench and proofs, beside the command processor, early release tested at the top level (small build) |
 | Concurrent engine commands, pipelined completion records | built, tested at the top level (small build) and in the control testbench (both builds) |
-| Matmul operands A, B and C in memory through a double-buffered staging region, batches, C stored in 64-row groups behind the drain | built, tested at the top level (small build; large build see below) and in the sequencer testbench (both builds) |
+| Matmul operands A, B and C in memory through a staging region, B panels of up to four N tiles, batches, C stored in 64-row groups through a ring behind the drain | built, tested at the top level (small build), by `make perf` (both builds) and in the sequencer testbench (both builds) |
 | Transposed A (double-buffered transpose buffer) and transposed B (column-wise weight load) for every format | built, tested at the top level (small build) and in the feeder testbench (both builds) |
 
-`doc/known_issues.rst` lists every missing feature, every test that fails or
-cannot run, and every missed target.
+The large-build top-level tests were last run in full on commit c78db7c
+and only in part since (`doc/known_issues.rst`, Verification).
+`doc/known_issues.rst` lists every missing feature, every test that fails
+or cannot run, and every missed target.
 
 ## Documents
 
@@ -68,7 +71,8 @@ cannot run, and every missed target.
 |---|---|
 | `doc/interface.rst` | ports, registers, commands, records, ordering, errors, numerics |
 | `doc/architecture.rst` | microarchitecture |
-| `doc/design_review.rst` | review findings with fixes and covering tests |
+| `doc/units/` | one document per unit: structure, ports, rates, proofs and unit tests |
+| `doc/design_review.rst` | design review cases with their fixes and the tests or runs that check them |
 | `doc/known_issues.rst` | missing features, failing tests, missed targets |
 | `dv/tests/README.rst` | test plan |
 | `sw/jm_mxu_regs.h` | register and command definitions for software |
@@ -92,7 +96,7 @@ even when a test failed.
 | `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit testbenches on both builds, small-build top-level tests |
 | `make coverage` | line and branch coverage of `rtl/` from the runs of `make test`, 90% of each, and every cover point of `dv/sva` hit (`dv/tests/README.rst`) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.csv` on the small build, and the equivalence proofs of the survivors that no test can catch (`dv/mutants/README.rst`) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.csv`, each applied to a copy of the tree and run on the small build, and the equivalence proofs of the survivors that no test can catch (`dv/mutants/README.rst`) |
 | `make formal` | every SymbiYosys task of the scoreboard, the command processor, the scratchpad arbiter and the DMA, each with a wall-clock limit (`dv/formal.mk`, properties in `doc/units/sb.rst`, `cmd.rst`, `spad.rst` and `dma.rst`) |
 
 Each of them first runs `make tools`, which fails when a tool is missing
@@ -146,14 +150,14 @@ packages.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Array utilization, 512 cubed INT8 in scratchpad, large build | 90% | 93.1% | `make perf PERF_BUILDS=large` |
+| Array utilization, 512 cubed INT8 in scratchpad, large build | 90% | 93.1% (commit cf29828) | `make perf PERF_BUILDS=large` |
 | Array utilization, 512 cubed INT8 in scratchpad, small build | 90% | missed, the operands do not fit in 256 KiB (95.4% streamed from memory at 1-cycle latency on commit 74331bd, not the target) | `make perf PERF_BUILDS=small` |
-| Array utilization, operands in memory, 200-cycle latency, large build | 80% | 81.1% (commit 907a750; 73.0% at 1b764d8 before the B panels and the C ring) | `make perf PERF_BUILDS=large` |
+| Array utilization, operands in memory, 200-cycle latency, large build | 80% | 81.1% at commit 907a750 (73.0% at 1b764d8, before the B panels and the C ring) | `make perf PERF_BUILDS=large` |
 | Array utilization, operands in memory, 200-cycle latency, small build | 80% | 92.9% (commit 74331bd) | `make perf PERF_BUILDS=small` |
 | FP8 and E2M1 rows into the array during a pass, small build | 1 row per cycle | 1.000 | `gemm_fp_rate` in `make test-top` |
 | exp, tanh, sigmoid in FP32, 1,000,000 points and exponent boundaries | 2 ULP | 0.500, 0.519, 0.500 ULP | `make sfu-accuracy` |
 | exp, tanh, sigmoid in BF16 | 1 ULP | 0.500 ULP each | `make sfu-accuracy` |
-| DMA sustained rate, long load and store, 200-cycle latency, both builds | 1 beat per cycle | 1.000 beats per cycle | `make test-dma` |
+| DMA sustained rate, long load and store, 200-cycle latency, both builds | 1 beat per cycle | 1.000 beats per cycle (commit 6ed2abe) | `make test-dma` |
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | 0.142 ns at commit 69ba53a | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. At 9e084a5 synthesis stopped at the flow's memory guard, which dbb216e raises. | `make synth` |
