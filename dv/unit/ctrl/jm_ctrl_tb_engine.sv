@@ -25,7 +25,7 @@ module jm_ctrl_tb_engine
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy = 1'b0;
+      busy <= 1'b0;
       cmd_eng_ready      <= 1'b0;
       eng_cmd_done_valid <= 1'b0;
     end else begin
@@ -34,19 +34,19 @@ module jm_ctrl_tb_engine
         cmd_eng_ready <= ($urandom_range(3) != 0);
         if (cmd_eng_valid && cmd_eng_ready) begin
           cmd_eng_ready <= 1'b0;
-          busy  = 1'b1;
+          busy  <= 1'b1;
           job   = cmd_eng_desc.job;
           delay = $urandom_range(max_delay, min_delay);
         end
       end else if (cmd_eng_abort) begin
-        busy = 1'b0;
+        busy <= 1'b0;
       end else if (delay == 0) begin
         eng_cmd_done_valid <= 1'b1;
         eng_cmd_done.job   <= job;
         eng_cmd_done.error <= 1'b0;
         eng_cmd_done.cause <= CAUSE_NONE;
         eng_cmd_done.addr  <= '0;
-        busy = 1'b0;
+        busy <= 1'b0;
       end else begin
         delay--;
       end
