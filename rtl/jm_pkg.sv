@@ -469,8 +469,9 @@ package jm_pkg;
   } jm_pass_t;
 
   // drain of one accumulator tile, sequencer to accumulator and post-processor,
-  // n0 is the first column of the tile and n the matmul's N
+  // n0 is the first column of the tile, n the matmul's N, cmd_first marks the command's first
   typedef struct packed {
+    logic cmd_first;
     logic half;
     logic [9:0] rows;
     logic [16:0] n_valid;

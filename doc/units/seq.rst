@@ -232,7 +232,7 @@ Both regions are named even when the operand is in memory or unscaled, which fre
 Drains and completion
 ---------------------
 
-When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, C address and stride, vec_addr, N and n0) enters a two-entry queue, and a record of the tile enters a four-entry queue. With C in memory the drain names the tile's rows in the C ring, and the tile's store record enters a two-entry store queue in the same cycle. The drain queue head is offered to the accumulator and to the post-processor, each with its own handshake. Each ``vpu_seq_done_valid`` pulse retires one tile record. The command is done with the post-processor done of its last tile, or with C in memory when the store of the last row group of its last tile completes, and ``seq_cmd_done_valid`` follows one cycle later.
+When the last pass of a tile is handed over, its drain (half, rows, n_valid, output mode, special function, C address and stride, vec_addr, N, n0, and whether it is the first drain of its command) enters a two-entry queue, and a record of the tile enters a four-entry queue. With C in memory the drain names the tile's rows in the C ring, and the tile's store record enters a two-entry store queue in the same cycle. The drain queue head is offered to the accumulator and to the post-processor, each with its own handshake. Each ``vpu_seq_done_valid`` pulse retires one tile record. The command is done with the post-processor done of its last tile, or with C in memory when the store of the last row group of its last tile completes, and ``seq_cmd_done_valid`` follows one cycle later.
 
 Row-group stores
 ----------------

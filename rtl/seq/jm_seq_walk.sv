@@ -63,6 +63,7 @@ module jm_seq_walk
   dim_t group_left_q;
   dim_t k_left_q;
   logic first_q;
+  logic cmd_first_q;
   logic [COUNT_W-1:0] rows_handed_q;
 
   logic fp4;
@@ -141,6 +142,7 @@ module jm_seq_walk
   // drain and store of the tile, C through a staging buffer when in memory
   always_comb begin
     tile_drain = '0;
+    tile_drain.cmd_first = cmd_first_q;
     tile_drain.half = tile_half_q;
     tile_drain.rows = group.rows;
     tile_drain.n_valid = group.n_valid;
@@ -220,6 +222,17 @@ module jm_seq_walk
 
         default: state_q <= WALK_WAIT;
       endcase
+    end
+  end
+
+  // first tile of each command, for the post-processor's vector reuse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_first_q <= 1'b1;
+    end else if (abort) begin
+      cmd_first_q <= 1'b1;
+    end else if (tile_push) begin
+      cmd_first_q <= group.cmd_last;
     end
   end
 

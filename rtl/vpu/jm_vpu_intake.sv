@@ -60,6 +60,7 @@ module jm_vpu_intake
   assign bias_base = seq_vpu_drain.out.chan_scale ? jm_vpu_line_up(
       seq_vpu_drain.vec_addr + SPAD_ADDR_W'({seq_vpu_drain.n, 2'b00}), LINE_BYTES
   ) : seq_vpu_drain.vec_addr;
+  assign vec_in.cmd_first = seq_vpu_drain.cmd_first;
   assign vec_in.scale = seq_vpu_drain.out.chan_scale;
   assign vec_in.bias = seq_vpu_drain.out.bias;
 

@@ -44,6 +44,7 @@ package jm_vpu_pkg;
     } drain_ctrl_t;
 
     typedef struct packed {
+      logic cmd_first;
       logic scale;
       logic bias;
       logic [VEC_LINE_W-1:0] lines;

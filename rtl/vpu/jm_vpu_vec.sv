@@ -9,11 +9,11 @@ module jm_vpu_vec #(
     input logic clk,
     input logic rst_n,
     input logic flush,
-    input logic idle,
 
     // one request per drain, in drain order
     input  logic                   req_valid,
     output logic                   req_ready,
+    input  logic                   req_cmd_first,
     input  logic                   req_scale,
     input  logic                   req_bias,
     input  logic [       LINE_W:0] req_lines,
@@ -87,8 +87,11 @@ module jm_vpu_vec #(
   assign request.scale_line = req_scale ? req_scale_line : '0;
   assign request.bias_line = req_bias ? req_bias_line : '0;
 
-  // the vectors of the previous drain are kept when a drain of the same n tile follows
-  assign reuse = (!req_scale && !req_bias) || (tag_valid_q[last_q] && tag_q[last_q] == request);
+  // Lines are reused only within one matmul, whose vectors the scoreboard holds until it
+  // completes. The first drain of a command always reloads, because a load can rewrite the
+  // vectors between two matmuls while the post-processor stays busy.
+  assign reuse = (!req_scale && !req_bias) ||
+      (!req_cmd_first && tag_valid_q[last_q] && tag_q[last_q] == request);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,8 +112,9 @@ module jm_vpu_vec #(
           if (req_valid) begin
             target_q <= reuse ? last_q : !last_q;
             state_q  <= reuse ? ST_PUSH : ST_WAIT;
-          end else if (idle) begin
-            tag_valid_q <= '0;
+            if (req_cmd_first) begin
+              tag_valid_q <= '0;
+            end
           end
         end
         ST_WAIT: begin
