@@ -25,6 +25,7 @@ module tb_vpu
   localparam int unsigned SPAD_BYTES = jm_spad_bytes(BUILD);
   localparam int unsigned LINE_BYTES = jm_spad_line_bytes(BUILD);
   localparam int unsigned LANES = jm_lanes(BUILD);
+  localparam int unsigned COLS = jm_array_dim(BUILD);
   localparam int unsigned MAX_COLS = (BUILD == JM_BUILD_LARGE) ? 400 : 160;
   // rows whose vectors just fill the 128 held lines, and rows one beat longer
   localparam int unsigned HOLD_COLS = 128 * LINE_BYTES / 4;
@@ -34,6 +35,8 @@ module tb_vpu
   localparam int unsigned VEC_BASE = SPAD_BYTES / 2;
   localparam int unsigned ROW_VALUE_BASE = SPAD_BYTES / 2 + SPAD_BYTES / 8;
   localparam int unsigned RED_BASE = SPAD_BYTES / 2 + SPAD_BYTES / 4;
+  localparam int unsigned DRAIN_BASE = SPAD_BYTES / 2 + SPAD_BYTES / 4 + SPAD_BYTES / 8;
+  localparam int unsigned DRAIN_ROWS = 4;
   localparam int unsigned WATCHDOG = 200_000;
 
   logic clk;
@@ -46,8 +49,12 @@ module tb_vpu
   logic vpu_seq_done_valid;
   logic vpu_seq_row_done;
   logic vpu_seq_idle;
+  logic seq_vpu_drain_valid;
   logic seq_vpu_drain_ready;
+  jm_drain_t seq_vpu_drain;
+  logic acc_vpu_row_valid;
   logic acc_vpu_row_ready;
+  drain_row_t acc_vpu_row;
   logic vpu_spad_rd_valid;
   logic spad_vpu_rd_ready;
   spad_req_t vpu_spad_rd;
@@ -63,9 +70,9 @@ module tb_vpu
       .clk                (clk),
       .rst_n              (rst_n),
       .cmd_eng_abort      (1'b0),
-      .seq_vpu_drain_valid(1'b0),
+      .seq_vpu_drain_valid(seq_vpu_drain_valid),
       .seq_vpu_drain_ready(seq_vpu_drain_ready),
-      .seq_vpu_drain      ('0),
+      .seq_vpu_drain      (seq_vpu_drain),
       .vpu_seq_done_valid (vpu_seq_done_valid),
       .vpu_seq_row_done   (vpu_seq_row_done),
       .vpu_seq_idle       (vpu_seq_idle),
@@ -74,9 +81,9 @@ module tb_vpu
       .cmd_vpu_pp         (cmd_vpu_pp),
       .vpu_cmd_done_valid (vpu_cmd_done_valid),
       .vpu_cmd_done       (vpu_cmd_done),
-      .acc_vpu_row_valid  (1'b0),
+      .acc_vpu_row_valid  (acc_vpu_row_valid),
       .acc_vpu_row_ready  (acc_vpu_row_ready),
-      .acc_vpu_row        (drain_row_t'('0)),
+      .acc_vpu_row        (acc_vpu_row),
       .vpu_spad_rd_valid  (vpu_spad_rd_valid),
       .spad_vpu_rd_ready  (spad_vpu_rd_ready),
       .vpu_spad_rd        (vpu_spad_rd),
@@ -149,10 +156,17 @@ module tb_vpu
   longint unsigned second_row_cycle = 0;
   longint unsigned last_beat_cycle = 0;
   int unsigned row_beats = 0;
+  int unsigned drains_taken = 0;
+  int unsigned drains_done = 0;
+  bit idle_watch = 1'b0;
+  bit idle_seen = 1'b0;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (cmd_vpu_pp_valid && cmd_vpu_pp_ready) pp_taken <= pp_taken + 1;
+    if (seq_vpu_drain_valid && seq_vpu_drain_ready) drains_taken <= drains_taken + 1;
+    if (vpu_seq_done_valid) drains_done <= drains_done + 1;
+    if (idle_watch && u_dut.idle) idle_seen <= 1'b1;
     if (vpu_cmd_done_valid) begin
       pp_done   <= pp_done + 1;
       done_last <= vpu_cmd_done;
@@ -163,6 +177,18 @@ module tb_vpu
       last_beat_cycle <= cycle;
       beats_total <= beats_total + 1;
     end
+  end
+
+  // accumulator rows of the drains, offered in drain order
+  drain_row_t acc_rows[$];
+
+  always @(posedge clk) begin
+    if (acc_vpu_row_valid && acc_vpu_row_ready) void'(acc_rows.pop_front());
+  end
+
+  always @(negedge clk) begin
+    acc_vpu_row_valid = (acc_rows.size() != 0);
+    acc_vpu_row = (acc_rows.size() != 0) ? acc_rows[0] : '0;
   end
 
   function automatic logic [31:0] random_fp32(int unsigned low_exp, int unsigned high_exp);
@@ -201,15 +227,32 @@ module tb_vpu
     endcase
   endfunction
 
-  // one command on the model and the design, then the whole scratchpad compared
-  task automatic run_post(input jm_pp_desc_t desc, input string name);
-    logic [63:0][7:0] bytes;
-    int status;
-    int unsigned wait_cycles;
-    int unsigned taken;
-    int unsigned done;
+  // a difference is taken into the model, so it is reported at the command that made it
+  task automatic compare_spad(input string name);
     int unsigned diffs;
     int expected;
+
+    diffs = 0;
+    for (int unsigned addr = 0; addr < SPAD_BYTES; addr++) begin
+      expected = jm_vpu_ref_spad_get(int'(addr));
+      if (expected[8]) bytes_undefined++;
+      if (expected[8] || (8'(expected) == spad_mem[addr])) continue;
+      if (diffs < 8) begin
+        $display("ERROR tb_vpu %s: byte 0x%05x is 0x%02x, expected 0x%02x", name, addr,
+                 spad_mem[addr], 8'(expected));
+      end
+      jm_vpu_ref_spad_set(int'(addr), int'(spad_mem[addr]));
+      diffs++;
+    end
+    if (diffs != 0) begin
+      $display("ERROR tb_vpu %s: %0d bytes differ", name, diffs);
+      errors++;
+    end
+  endtask
+
+  // the command through the model's ring, status << 8 | cause
+  function automatic int model_post(input jm_pp_desc_t desc);
+    logic [63:0][7:0] bytes;
 
     bytes = '0;
     bytes[0] = 8'h04;
@@ -229,7 +272,17 @@ module tb_vpu
     {bytes[35], bytes[34], bytes[33], bytes[32]} = 32'(desc.red_addr);
     {bytes[39], bytes[38], bytes[37], bytes[36]} = 32'(desc.vec_addr);
     for (int i = 0; i < 64; i++) jm_vpu_ref_cmd_byte(i, int'(bytes[i]));
-    status = jm_vpu_ref_post();
+    return jm_vpu_ref_post();
+  endfunction
+
+  // one command on the model and the design, then the whole scratchpad compared
+  task automatic run_post(input jm_pp_desc_t desc, input string name);
+    int status;
+    int unsigned wait_cycles;
+    int unsigned taken;
+    int unsigned done;
+
+    status = model_post(desc);
     if (status != 0) begin
       $display("ERROR tb_vpu %s: the model did not complete the command (status 0x%0x)", name,
                status);
@@ -265,22 +318,7 @@ module tb_vpu
       $display("ERROR tb_vpu %s: not idle after its completion", name);
       errors++;
     end
-
-    diffs = 0;
-    for (int unsigned addr = 0; addr < SPAD_BYTES; addr++) begin
-      expected = jm_vpu_ref_spad_get(int'(addr));
-      if (expected[8]) bytes_undefined++;
-      if (expected[8] || (8'(expected) == spad_mem[addr])) continue;
-      if (diffs < 8) begin
-        $display("ERROR tb_vpu %s: byte 0x%05x is 0x%02x, expected 0x%02x", name, addr,
-                 spad_mem[addr], 8'(expected));
-      end
-      diffs++;
-    end
-    if (diffs != 0) begin
-      $display("ERROR tb_vpu %s: %0d bytes differ", name, diffs);
-      errors++;
-    end
+    compare_spad(name);
   endtask
 
   // source rows, vectors and row values of a command, written to both scratchpads
@@ -416,6 +454,160 @@ module tb_vpu
     end
   endtask
 
+  // small whole numbers, so every product and sum of the drain case is exact
+  function automatic logic [31:0] fp32_of(int unsigned value);
+    int unsigned exponent;
+
+    if (value == 0) return 32'h0;
+    exponent = 0;
+    while ((value >> (exponent + 1)) != 0) exponent++;
+    return {1'b0, 8'(127 + exponent), 23'(value << (23 - exponent))};
+  endfunction
+
+  function automatic int unsigned drain_value(int unsigned row, int unsigned col);
+    return col + row + 1;
+  endfunction
+
+  function automatic int unsigned drain_scale(int unsigned set, int unsigned col);
+    return col % 4 + 1 + 4 * set;
+  endfunction
+
+  function automatic int unsigned drain_bias(int unsigned set, int unsigned col);
+    return col * (set + 1) + set;
+  endfunction
+
+  // Two drains with the same vector lines from two matmuls, and a post-process between them
+  // that keeps the unit busy. The vectors are rewritten while the post-process runs, as a load
+  // ordered after the first matmul would, so the second drain must read them again.
+  task automatic drain_vector_reload();
+    jm_pp_desc_t desc;
+    jm_drain_t drain;
+    drain_row_t row;
+    int unsigned bias_base;
+    int unsigned c_stride;
+    int unsigned drains_mark;
+    int unsigned done_mark;
+    int unsigned pp_mark;
+    int unsigned pp_done_mark;
+    int unsigned wait_cycles;
+    int status;
+
+    // post-process of the source region only
+    desc = '0;
+    desc.job.id = '1;
+    desc.rows = 17'd8;
+    desc.cols = 17'(LANES * 16);
+    desc.in_fmt = PP_IN_FP32;
+    desc.out_fmt = OUT_FP32;
+    desc.src_stride = SPAD_ADDR_W'(line_up(LANES * 64));
+    desc.dst_stride = SPAD_ADDR_W'(line_up(LANES * 64));
+    desc.src_addr = SPAD_ADDR_W'(SRC_BASE);
+    desc.dst_addr = SPAD_ADDR_W'(DST_BASE);
+    desc.vec_addr = SPAD_ADDR_W'(VEC_BASE);
+    fill_inputs(desc, 1'b1);
+    status = model_post(desc);
+    if (status != 0) begin
+      $display("ERROR tb_vpu drain vector reload: the model did not complete the post-process");
+      errors++;
+      return;
+    end
+
+    // drain of a full N tile with chan_scale and bias, FP32 out
+    bias_base = line_up(VEC_BASE + 4 * COLS);
+    c_stride = line_up(4 * COLS);
+    drain = '0;
+    drain.cmd_first = 1'b1;
+    drain.rows = 10'(DRAIN_ROWS);
+    drain.n_valid = 17'(COLS);
+    drain.out.out_fmt = OUT_FP32;
+    drain.out.chan_scale = 1'b1;
+    drain.out.bias = 1'b1;
+    drain.c_stride = 24'(c_stride);
+    drain.vec_addr = SPAD_ADDR_W'(VEC_BASE);
+    drain.n = 17'(COLS);
+
+    drains_mark = drains_taken;
+    done_mark = drains_done;
+    pp_mark = pp_taken;
+    pp_done_mark = pp_done;
+    for (int unsigned set = 0; set < 2; set++) begin
+      for (int unsigned c = 0; c < COLS; c++) begin
+        put_word(VEC_BASE + 4 * c, fp32_of(drain_scale(set, c)), 4);
+        put_word(bias_base + 4 * c, fp32_of(drain_bias(set, c)), 4);
+      end
+
+      // expected rows go to the model only
+      for (int unsigned r = 0; r < DRAIN_ROWS; r++) begin
+        row = '0;
+        row.row = ACC_ROW_W'(r);
+        row.last = (r == DRAIN_ROWS - 1);
+        row.kind = ACC_FP32;
+        for (int unsigned c = 0; c < COLS; c++) begin
+          logic [31:0] result;
+
+          row.data[c] = fp32_of(drain_value(r, c));
+          result = fp32_of(drain_value(r, c) * drain_scale(set, c) + drain_bias(set, c));
+          for (int unsigned i = 0; i < 4; i++) begin
+            jm_vpu_ref_spad_set(int'(DRAIN_BASE + (set * DRAIN_ROWS + r) * c_stride + 4 * c + i),
+                                int'(result[8*i+:8]));
+          end
+        end
+        acc_rows.push_back(row);
+      end
+
+      drain.c_addr = SPAD_ADDR_W'(DRAIN_BASE + set * DRAIN_ROWS * c_stride);
+      @(negedge clk);
+      seq_vpu_drain = drain;
+      seq_vpu_drain_valid = 1'b1;
+      wait (drains_taken != drains_mark + set);
+      @(negedge clk);
+      seq_vpu_drain_valid = 1'b0;
+
+      if (set == 0) begin
+        // the post-process follows the first drain without an idle cycle
+        idle_watch = 1'b1;
+        wait (u_dut.job_active && !u_dut.job_pp);
+        @(negedge clk);
+        cmd_vpu_pp = desc;
+        cmd_vpu_pp_valid = 1'b1;
+        wait (pp_taken != pp_mark);
+        @(negedge clk);
+        cmd_vpu_pp_valid = 1'b0;
+      end else begin
+        wait (!u_dut.vec_head_valid);
+        idle_watch = 1'b0;
+      end
+    end
+
+    wait_cycles = 0;
+    while ((drains_done != done_mark + 2 || pp_done == pp_done_mark) && wait_cycles < WATCHDOG)
+    begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (drains_done != done_mark + 2 || pp_done == pp_done_mark) begin
+      $display(
+          "ERROR tb_vpu drain vector reload: %0d drains and %0d post-processes done after %0d cycles",
+          drains_done - done_mark, pp_done - pp_done_mark, WATCHDOG);
+      $fatal(1);
+    end
+    if (idle_seen) begin
+      $display(
+          "ERROR tb_vpu drain vector reload: the unit went idle between the drains, so the case was not reached");
+      errors++;
+    end else begin
+      $display(
+          "tb_vpu drain vector reload: two drains of %0d rows with a post-process between them, no idle cycle",
+          DRAIN_ROWS);
+    end
+    repeat (4) @(posedge clk);
+    if (!vpu_seq_idle) begin
+      $display("ERROR tb_vpu drain vector reload: not idle after its completion");
+      errors++;
+    end
+    compare_spad("drain vector reload");
+  endtask
+
   initial begin
     jm_pp_desc_t desc;
     int unsigned seed;
@@ -428,6 +620,8 @@ module tb_vpu
     wr_ready_pct = 70;
     cmd_vpu_pp_valid = 1'b0;
     cmd_vpu_pp = '0;
+    seq_vpu_drain_valid = 1'b0;
+    seq_vpu_drain = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -444,6 +638,10 @@ module tb_vpu
       fill_inputs(desc, 1'b0);
       run_post(desc, $sformatf("command %0d", index));
     end
+
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    drain_vector_reload();
 
     rd_ready_pct = 100;
     wr_ready_pct = 100;
