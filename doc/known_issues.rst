@@ -141,31 +141,6 @@ Limits of what is built
      - A resident transposed A would need one request of up to 65,536
        stored rows. It is streamed by K groups instead, at the rate that
        its bursts allow.
-   * - The post-processor reads the channel scale and bias vectors of a
-       drain in windows of C columns from n0, whatever n_valid is, so an
-       N tile that ends before C columns reads up to one window past the
-       vector range that the matmul registered.
-     - The bytes past the vector are not used, but the scoreboard does not
-       order them against other commands. ``jm_release_chk`` stops
-       ``cvt_gemm_fp8_outputs`` on the small build (N = 16, FP8 N tiles of
-       C/2 = 8 columns, the tile at n0 = 8 reads line 0x4A, one past its
-       scale vector), so the test is listed in ``known_failures.txt`` and
-       its conversions are not part of CI's pass or fail. It also stops
-       ``mm_staging_edges`` at a post-processor read of line 0x1808, which
-       has not been traced and is listed the same way. The reads
-       should cover only the lines of columns n0 to n0 + n_valid - 1, or
-       decode should register the window.
-   * - The drain's vector buffers are reused when a drain asks for the
-       same vector lines as the buffer loaded last, and the tags are
-       cleared only in a cycle in which the post-processor is idle.
-     - A matmul's vectors are held until it completes, so a load into them
-       waits for it. A later matmul with the same vec_addr and N tile can
-       still take the old lines if the post-processor is busy without a
-       gap (for example with back-to-back post-process commands) from the
-       last drain of the first matmul to the first drain of the second,
-       and no drain with other vectors comes between. The case was found
-       by reading the design and has no test. A command id in the tag
-       would close it.
    * - Staging buffers and a matmul's A and A scales are released by
        counting launched rows (``feed_regs_row_launch``), and B and the
        B scales by counting weight loads (``feed_seq_wt_loaded``).
@@ -235,11 +210,14 @@ Limits of what is built
        single CORDIC stage with 0.343 ns.
    * - The first row of a post-process with chan_scale or bias reads its
        vector lines through the one read port beside its source lines. On
-       the large build that row runs at one half (one vector) or one third
-       (both vectors) of the beat rate. A command of 16 rows of 256
-       columns with both vectors therefore takes 0.941 beats per cycle on
-       the large build (``make test-vpu``), while every row after the
-       first runs at one beat per cycle.
+       the large build a vector line and an FP32 source line each hold one
+       beat, so that row needs two (one vector) or three (both vectors)
+       line reads per beat. A command of 16 rows of 256 columns takes
+       0.969 (chan_scale) and 0.941 (both vectors) beats per cycle from its
+       first to its last beat on the large build (``make test-vpu``, commit
+       aded6c7), while every row after the first runs at one beat per
+       cycle. The same command runs at 1.000 on the small build, where its
+       vectors fit in the line queues before the first beat.
      - The vectors are read once per command, because the scratchpad can
        change between commands.
    * - A post-process row whose vectors are longer than the 128 held lines
@@ -247,7 +225,7 @@ Limits of what is built
        the lines past the 128th again in every row. With both vectors the
        rows after the first run at 0.969 beats per cycle with 129 lines
        and 0.500 with 256 lines on the large build, and at 1.000 and 0.800
-       on the small build (``make test-vpu``).
+       on the small build (``make test-vpu``, commit aded6c7).
      - Each vector is held in one RAM of 128 lines. Longer rows would
        need more macros.
    * - The held vector lines of the post-processor add 16 RAM macros of
@@ -306,13 +284,6 @@ the ring, on the small build with the seeds of ``top_small.list``.
      - The same ring with the load into all of B.
      - The same. The first AR came 7 cycles after the record's AW on both
        shapes (M = 600: 4,844 after 4,837).
-   * - ``pp_rate_scale_bias``
-     - An FP32 to FP32 post-process of 256 and of 64 rows of 8L values
-       with channel scale and bias, alone in the ring.
-     - One source beat per cycle is specified. The difference of the busy
-       cycles gives 0.647 beats per cycle, which the limit above on vector
-       lines read again for every source line explains. Scale alone and
-       bias alone give 0.967, which passes the test's figure of 0.95.
 
 Specification points decided by the model
 -----------------------------------------
@@ -831,11 +802,6 @@ Verification
        caught. Completion is not visible at the ports, so C and the
        channel vectors, held through the drain, are checked by results
        only.
-   * - Post-process with channel scale or bias alone
-     - ``pp_rate_scale_bias`` measured 0.967 source beats per cycle for
-       either on the small build, against one beat per cycle in the
-       specification. The test passes it at its figure of 0.95, and the
-       shortfall of 3.3% is not explained at the ports.
    * - New release and rate tests on the large build
      - ``order_release_a``, ``order_release_b``, ``order_release_held``,
        ``mm_drain_rate``, ``pp_rate_scale_bias`` and

@@ -113,14 +113,17 @@ The line packer merges beats into a line and writes the line at the end of
 the line or of the row, with a byte mask of the valid columns. The channel
 scale and bias vectors of a drain are read by ``jm_vpu_vec`` into one of two
 buffers of C words each, only the lines that hold the tile's columns n0 to
-n0 + n_valid - 1, while the previous drain is still running. A drain
-whose vector addresses equal those of the buffer loaded last reuses it, so
-the M tiles of one N tile read their vectors once. The buffers are marked
-empty whenever the post-processor is idle, because the scratchpad can change
-between commands.
+n0 + n_valid - 1, while the previous drain is still running. A later drain
+of the same matmul whose vector lines equal those of the buffer loaded last
+reuses it, so the M tiles of one N tile read their vectors once. The
+scoreboard holds a matmul's vectors until it completes, so they cannot
+change between its drains. The first drain of every matmul reads its lines
+again and marks both buffers empty, because a load can rewrite the vectors
+between two matmuls while the post-processor stays busy.
 
-Each drain (``jm_drain_t``) carries the matmul's function, vec_addr and N
-and the first column n0 of its tile. The scale vector of the tile is at
+Each drain (``jm_drain_t``) carries the matmul's function, vec_addr and N,
+the first column n0 of its tile, and cmd_first, which the sequencer sets on
+the first drain of each command. The scale vector of the tile is at
 ``vec_addr + 4 n0``. The bias vector is at ``vec_addr + 4 n0`` without
 chan_scale and at ``B + 4 n0`` with it, where B is ``vec_addr + 4 N``
 rounded up to the next line.
@@ -295,6 +298,7 @@ lines takes more than one cycle per beat after its first row.
      - 0.500
      - 0.752
      - 0.800
+
 Verification
 ------------
 
@@ -319,7 +323,13 @@ held lines. The vectors are written anew before every command, often at the
 same address, so a line held from an earlier command would show as a
 difference.
 
-The drain path is checked by ``make test-acc`` and the whole unit by the
+The testbench also runs two drains of a full N tile with chan_scale and
+bias and the same vector lines, from two commands, with a post-process
+between them that keeps the unit from going idle. The vectors are rewritten
+in the scratchpad while the post-process runs, and the second drain must
+write results from the new vectors. The testbench fails when the unit goes
+idle between the drains, because the case is then not reached. The rest of
+the drain path is checked by ``make test-acc`` and the whole unit by the
 top-level tests. ``dv/sva/jm_vpu_chk.sv`` checks the handshakes, row order
 and queue credits in every simulation that holds the unit, and
 ``dv/sva/jm_vpu_src_chk.sv`` checks that a held vector line is read only
