@@ -132,17 +132,6 @@ Limits of what is built
      - A resident transposed A would need one request of up to 65,536
        stored rows. It is streamed by K groups instead, at the rate that
        its bursts allow.
-   * - The drain's vector buffers are reused when a drain asks for the
-       same vector lines as the buffer loaded last, and the tags are
-       cleared only in a cycle in which the post-processor is idle.
-     - A matmul's vectors are held until it completes, so a load into them
-       waits for it. A later matmul with the same vec_addr and N tile can
-       still take the old lines if the post-processor is busy without a
-       gap (for example with back-to-back post-process commands) from the
-       last drain of the first matmul to the first drain of the second,
-       and no drain with other vectors comes between.
-       ``order_vector_reload`` fails on this case (Failing tests below).
-       A command id in the tag would close it.
    * - Staging buffers and a matmul's A and A scales are released by
        counting launched rows (``feed_regs_row_launch``), and B and the
        B scales by counting weight loads (``feed_seq_wt_loaded``).
@@ -213,11 +202,14 @@ Limits of what is built
        single CORDIC stage with 0.343 ns.
    * - The first row of a post-process with chan_scale or bias reads its
        vector lines through the one read port beside its source lines. On
-       the large build that row runs at one half (one vector) or one third
-       (both vectors) of the beat rate. A command of 16 rows of 256
-       columns with both vectors therefore takes 0.941 beats per cycle on
-       the large build (``make test-vpu``), while every row after the
-       first runs at one beat per cycle.
+       the large build a vector line and an FP32 source line each hold one
+       beat, so that row needs two (one vector) or three (both vectors)
+       line reads per beat. A command of 16 rows of 256 columns takes
+       0.969 (chan_scale) and 0.941 (both vectors) beats per cycle from its
+       first to its last beat on the large build (``make test-vpu``, commit
+       aded6c7), while every row after the first runs at one beat per
+       cycle. The same command runs at 1.000 on the small build, where its
+       vectors fit in the line queues before the first beat.
      - The vectors are read once per command, because the scratchpad can
        change between commands.
    * - A post-process row whose vectors are longer than the 128 held lines
@@ -225,7 +217,7 @@ Limits of what is built
        the lines past the 128th again in every row. With both vectors the
        rows after the first run at 0.969 beats per cycle with 129 lines
        and 0.500 with 256 lines on the large build, and at 1.000 and 0.800
-       on the small build (``make test-vpu``).
+       on the small build (``make test-vpu``, commit aded6c7).
      - Each vector is held in one RAM of 128 lines. Longer rows would
        need more macros.
    * - The held vector lines of the post-processor add 16 RAM macros of
