@@ -251,39 +251,14 @@ Limits of what is built
 Failing tests
 -------------
 
-The tests below fail on this tree and are listed in
-``dv/tests/known_failures.txt``, so they run in ``make test-top`` and are
-reported as known failures. They were run on the small build with the
-seeds of ``top_small.list``, and the large build has not been run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Case
-     - Expected and actual
-   * - ``order_vector_reload``
-     - First round (seed 1370). The scratchpad holds A (64 x 16 INT8 at
-       0x0, stride 32), B (16 x 16 INT8 at 0x800, stride 32), the scale
-       vector at 0x1A00 (16 FP32 values near 2^-16) with the bias vector
-       at 0x1A40 (1/8 to 1/2), and 128 rows of FP32 source at 0x2A80,
-       loaded from memory at 0x40000000 (A, random bytes), 0x40001000
-       (B, random bytes) and 0x40002000 (vectors). The new vectors are at
-       0x40003000. In the ring, slot 4 holds a matmul (M = 64, N = C =
-       16, K = 16, FP32 output with chan_scale and bias, vec_addr
-       0x1A00, C at 0xA00), slot 5 a post-process of 128 rows of 32 FP32 values to E4M3
-       (1,024 beats), slot 6 a load of new vectors over 0x1A00 (scales
-       near 2^-8, biases of -2 to -4), slot 7 the same matmul into C at
-       0x1A80, slots 8 to 14 seven more such post-processes, and stores
-       of both C and of the post-process results.
-     - Every one of the 1,024 outputs of the second matmul equals the
-       result with the old vectors. Element (0, 0), whose sum is 1,250,
-       should be 0x40732768 and is 0x3E921392, and element (0, 1), sum
-       -18,544, should be 0xC2DBFEF7 and is 0x3CDDEA40. The second
-       matmul took the vector lines that the first matmul's drain had
-       read, the case of the limit above. The other two rounds (M = 600
-       with K = 2R, and M = 200 with K = 4R) fail the same way in all of
-       their 9,600 and 3,200 outputs.
+No test of ``top_small.list`` is listed in ``dv/tests/known_failures.txt``.
+``order_vector_reload``, which failed on commit 6ed2abe because a second
+matmul took the vector lines that the drain of the first had read,
+passes since the drain reuses vector lines only within one matmul
+(commit 3792939). It passed on the small build at commit c76a91d with
+``order_release_post_writers``, ``err_release_load`` and
+``abort_release_load``. The results of the large build are under
+Verification.
 
 Specification points decided by the model
 -----------------------------------------
