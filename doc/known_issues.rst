@@ -625,14 +625,11 @@ Verification
        passed on the small build. The rest of ``top_small.list`` was not
        run on this commit. ``make test-ctrl`` failed on both builds and
        all three seeds in its abort test, at the ``jm_cmd_chk`` assertion
-       that the abort ends only after both engines were idle. The engine
-       stand-in of the control testbench (``jm_ctrl_tb_engine``) sets its
-       busy flag with blocking assignments, so its idle output can change
-       at the clock edge before ``jm_cmd_control`` samples it, while the
-       assertion sees the value before the edge. Run again with the error
-       limit raised, the large build's seed 1 gave the issue rates of the
-       command processor document (1.00, and 1.24 at one cycle of
-       latency) and the small build's 4.00.
+       that the abort ends only after both engines were idle, because the
+       engine stand-in of the control testbench set its busy flag with
+       blocking assignments. With nonblocking assignments (commit
+       3ab739d) ``make test-ctrl`` passes on both builds and all three
+       seeds.
    * - ``make test-top`` on commit 5e1142c (command processor timing)
      - Run in part. ``make test-ctrl`` passed on both builds (three seeds
        each), and 103 of the 107 tests of ``top_small.list`` passed,
