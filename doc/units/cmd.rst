@@ -31,6 +31,8 @@ The command processor (``jm_cmd``) fetches commands from the ring, decodes them,
    * - ``jm_cmd_pkg``
      - depths, range, queue, decode stage and control state types
 
+Fetch and control read flopped copies of the ring base and size, one cycle behind the registers. Both can only be written while the ring is disabled, and the write that enables the ring comes at least three cycles later, so the copies are current when fetch starts.
+
 Decode
 ------
 
@@ -76,6 +78,8 @@ Issue
 Decoded commands are issued in ring order, one per cycle at most. Every issued command takes the next entry of the retirement queue (RETIRE_DEPTH, 8 entries), and the index of that entry is its command id. The id travels in ``jm_job_t`` through the engine and returns with its completion, and it names the command in the scoreboard. An id is reused only after its command has retired.
 
 A load, store, matmul or post-process is issued when the queue of its engine has room and the range register is free. In the same cycle its ranges go to ``jm_cmd_ranges`` and its descriptor, carrying the id, to the engine queue. A wait is issued once its semaphore is high enough and holds every later command in decode until then. A signal, fence or interrupt is issued only when every earlier command has retired. A command that fails decode is issued directly into the retirement queue as FAILED.
+
+A signal waits one cycle when the register port writes its semaphore in the same cycle, so its add lands on the written value and the semaphore ends at the sum that the interface requires. The written value then reaches the semaphore without an adder behind the port.
 
 Scoreboard ranges
 -----------------

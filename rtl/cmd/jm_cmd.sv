@@ -86,10 +86,24 @@ module jm_cmd
     return id - oldest;
   endfunction
 
-  logic [SLOT_W-1:0] ring_mask;
   jm_cmd_ctl_t ctl;
 
-  assign ring_mask = SLOT_W'((32'd1 << regs_cmd_ctrl.ring_log2) - 32'd1);
+  // ring size and base
+  // Fetch and control read flopped copies, because the burst sizing behind the input port misses
+  // the clock. Both are written only while the ring is disabled, at least three cycles before the
+  // enable.
+  logic [SLOT_W-1:0] ring_mask_q;
+  logic [AXI_ADDR_W-1:0] ring_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_mask_q <= '0;
+      ring_base_q <= '0;
+    end else begin
+      ring_mask_q <= SLOT_W'((32'd1 << regs_cmd_ctrl.ring_log2) - 32'd1);
+      ring_base_q <= regs_cmd_ctrl.ring_base;
+    end
+  end
 
   // fetch and decode
   logic fetch_run;
@@ -112,8 +126,8 @@ module jm_cmd
       .run              (fetch_run),
       .restart          (restart),
       .restart_slot     (restart_slot),
-      .ring_base        (regs_cmd_ctrl.ring_base),
-      .ring_mask        (ring_mask),
+      .ring_base        (ring_base_q),
+      .ring_mask        (ring_mask_q),
       .tail             (regs_cmd_ctrl.tail),
       .cmd_axi_ar_valid (cmd_axi_ar_valid),
       .cmd_axi_ar_ready (cmd_axi_ar_ready),
@@ -203,7 +217,7 @@ module jm_cmd
       .clk              (clk),
       .rst_n            (rst_n),
       .regs_cmd_ctrl    (regs_cmd_ctrl),
-      .ring_mask        (ring_mask),
+      .ring_mask        (ring_mask_q),
       .cmd_regs_status  (cmd_regs_status),
       .ctl              (ctl),
       .fetch_run        (fetch_run),
@@ -291,6 +305,7 @@ module jm_cmd
   logic [CMD_ENGINES-1:0] queue_push;
   logic [CMD_ENGINES-1:0] queue_push_ready;
   logic [31:0] wait_sem;
+  logic sem_port_write;
   jm_dma_desc_t dma_push_desc;
   jm_mm_desc_t mm_push_desc;
   jm_pp_desc_t pp_push_desc;
@@ -300,6 +315,7 @@ module jm_cmd
   assign can_issue = (ctl.state == CMD_RUN) && !ctl.stop && !ctl.abort_req && dec_valid &&
       !rq_full && !sig_busy_q;
   assign wait_sem = sem[dec.sem];
+  assign sem_port_write = regs_cmd_ctrl.sem_we && (regs_cmd_ctrl.sem_idx == dec.sem);
 
   always_comb begin
     dma_push_desc = dec.dma;
@@ -345,7 +361,7 @@ module jm_cmd
           end
         end
         KIND_SIGNAL: begin
-          if (all_retired && (!dec.mem_write || wr_req_ready)) begin
+          if (all_retired && (dec.mem_write ? wr_req_ready : !sem_port_write)) begin
             dec_ready = 1'b1;
             sem_add   = !dec.mem_write;
             sig_start = dec.mem_write;

@@ -126,14 +126,11 @@ module jm_cmd_control
     end
   end
 
-  // semaphores, a register write and a signal add in one cycle both count
-  // The written value has its own adder and the register decode only picks the sum, because
-  // a 32-bit add behind that decode misses the clock.
+  // semaphores
+  // Issue holds a signal for one cycle while the register port writes its semaphore, so the add
+  // lands on the written value. The written value then needs no adder behind the input port.
   logic [SEM_COUNT-1:0][31:0] sem_sum;
   logic [SEM_COUNT-1:0] sem_write;
-  logic [31:0] write_sum;
-
-  assign write_sum = ctrl.sem_wdata + sem_value;
 
   always_comb begin
     for (int i = 0; i < SEM_COUNT; i++) begin
@@ -147,10 +144,10 @@ module jm_cmd_control
       sem_q <= '0;
     end else begin
       for (int i = 0; i < SEM_COUNT; i++) begin
-        if (sem_add && sem_idx == SEM_IDX_W'(i)) begin
-          sem_q[i] <= sem_write[i] ? write_sum : sem_sum[i];
-        end else if (sem_write[i]) begin
+        if (sem_write[i]) begin
           sem_q[i] <= ctrl.sem_wdata;
+        end else if (sem_add && sem_idx == SEM_IDX_W'(i)) begin
+          sem_q[i] <= sem_sum[i];
         end
       end
     end
