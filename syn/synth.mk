@@ -49,8 +49,22 @@ syn_params_sb := ENTRIES jm_cmd_pkg::SB_ENTRIES RESERVED jm_cmd_pkg::SB_RESERVED
 	REGION_W jm_cmd_pkg::REGION_W RELEASES jm_cmd_pkg::SB_RELEASE_PORTS
 endif
 
-# a lane holds 73 CORDIC stages, which ABC maps one at a time
-SYN_KEEP := $(SYN_TOPS) sfu_lane
+# units that the tops synthesize as ordinary logic, timed alone with the SDC on every port
+SYN_UNITS += cmd_small seq_small seq_large dma_small feed_small
+syn_design_cmd_small := jm_cmd
+syn_params_cmd_small := BUILD jm_pkg::JM_BUILD_SMALL
+syn_design_seq_small := jm_seq
+syn_params_seq_small := BUILD jm_pkg::JM_BUILD_SMALL
+syn_design_seq_large := jm_seq
+syn_params_seq_large := BUILD jm_pkg::JM_BUILD_LARGE
+syn_design_dma_small := jm_dma
+syn_params_dma_small := BUILD jm_pkg::JM_BUILD_SMALL
+syn_design_feed_small := jm_feed
+syn_params_feed_small := BUILD jm_pkg::JM_BUILD_SMALL
+
+# a lane holds 73 CORDIC stages, which ABC maps one at a time, and the feeder's flop
+# buffers are mapped apart from its walkers
+SYN_KEEP := $(SYN_TOPS) sfu_lane feed_small
 
 syn_blocks_large := pe:jm_pe colred_col_large:jm_colred_col acc_slice_large:jm_acc_slice
 syn_blocks_small := pe:jm_pe colred_col_small:jm_colred_col acc_slice_small:jm_acc_slice
