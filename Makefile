@@ -38,11 +38,16 @@ PY_REQUIREMENTS := dv/py/requirements.txt
 VENV_STAMP := $(VENV)/requirements.txt
 PYTHON_DEPS := $(if $(filter $(abspath $(VENV))/bin/python,$(PYTHON)),$(VENV_STAMP))
 
+# The code that Verilator marks slow (constructors, initial values, coverage point registration)
+# runs once, so it is compiled without optimization. At -O1 the largest such file of the
+# instrumented small top took over eight minutes to compile, and at -O0 74 s.
+VERILATOR_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
+
 # Verilator compiles through the make job server, so no -j is given here. A fixed -j would
 # start its own compile jobs beside every other build.
 VERILATOR_WARN := -Wall
 VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique \
-	-CFLAGS -O1 -CFLAGS -std=c++17 --output-split 20000
+	-CFLAGS -std=c++17 --output-split 20000 $(VERILATOR_OPT_FLAGS)
 
 # Verilator's makefiles compile through ccache when it is installed. The mutant copies and the
 # testbenches that share the Verilator runtime then reuse the objects of unchanged files.

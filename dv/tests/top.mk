@@ -11,10 +11,12 @@ TOP_KNOWN := dv/tests/known_failures.txt
 
 # The large array columns are compiled once as a hierarchical block. The dataflow optimization
 # is off on both builds, because its merged expressions make C++ files that take several GB
-# and many minutes each to compile. Output groups are off, so the four compile jobs get
-# separate files rather than one joined file each.
+# and many minutes each to compile. Output groups are off, so the compile jobs get separate
+# files rather than one joined file each. The small top is the longest path of make ci, so it
+# takes JOBS compile jobs of its own beside the job server. The large top keeps four, which
+# bounds its memory.
 TOP_VFLAGS_large := --hierarchical dv/tests/top.vlt -fno-dfg --build-jobs 4 --output-groups 0
-TOP_VFLAGS_small := -fno-dfg --build-jobs 4 --output-groups 0
+TOP_VFLAGS_small := -fno-dfg --build-jobs $(JOBS) --output-groups 0
 
 # the large top is instrumented only for make coverage-large
 TOP_SIM_FLAGS_small = $(VERILATOR_SIM_FLAGS)
