@@ -28,8 +28,9 @@ bind jm_acc jm_acc_chk #(
 );
 
 bind jm_acc_slice jm_acc_slice_chk #(
-    .BUILD(BUILD),
-    .CHAIN(CHAIN)
+    .BUILD    (BUILD),
+    .CHAIN    (CHAIN),
+    .CHAIN_LAT(CHAIN_LAT)
 ) u_acc_slice_chk (
     .clk                  (clk),
     .rst_n                (rst_n),

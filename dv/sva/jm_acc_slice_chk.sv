@@ -1,8 +1,9 @@
 module jm_acc_slice_chk
   import jm_pkg::*;
 #(
-    parameter jm_build_e   BUILD = JM_BUILD_LARGE,
-    parameter int unsigned CHAIN = 1
+    parameter jm_build_e BUILD = JM_BUILD_LARGE,
+    parameter int unsigned CHAIN = 1,
+    parameter int unsigned CHAIN_LAT = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,7 +24,7 @@ module jm_acc_slice_chk
     input logic match_late_s1
 );
 
-  // each forwarding source taken, and one row updated in consecutive cycles
+  // each forwarding source taken
   c_forward_write :
   cover property (@(posedge clk) disable iff (!rst_n) s1_valid && !s1_first && match_wr_s1);
   c_forward_held :
@@ -31,13 +32,16 @@ module jm_acc_slice_chk
       s1_valid && !s1_first && !match_wr_s1 && match_h1_s1);
   c_forward_late :
   cover property (@(posedge clk) disable iff (!rst_n) s1_valid && !s1_first && match_late_s1);
+
+  // The slice needs CHAIN_LAT cycles or more between two updates of one row, so two updates
+  // that close are the tightest back-to-back accumulation it accepts.
   c_same_row_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) s0_valid && !s0_first && $past(
-      s0_valid
+      s0_valid, CHAIN_LAT
   ) && s0_row == $past(
-      s0_row
+      s0_row, CHAIN_LAT
   ) && s0_half == $past(
-      s0_half
+      s0_half, CHAIN_LAT
   ));
 
   // both columns of a pair carry the same array row one cycle apart
