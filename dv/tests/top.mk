@@ -14,7 +14,8 @@ TOP_KNOWN := dv/tests/known_failures.txt
 # and many minutes each to compile. Output groups are off, so the compile jobs get separate
 # files rather than one joined file each. The small top is the longest path of make ci, so it
 # takes JOBS compile jobs of its own beside the job server. The large top keeps four, which
-# bounds its memory.
+# bounds its memory. Verilator ignores --build-jobs and compiles through the job server when
+# MAKEFLAGS names one, so MAKEFLAGS is cleared for the top builds.
 TOP_VFLAGS_large := --hierarchical dv/tests/top.vlt -fno-dfg --build-jobs 4 --output-groups 0
 TOP_VFLAGS_small := -fno-dfg --build-jobs $(JOBS) --output-groups 0
 
@@ -30,7 +31,7 @@ top-force:
 $(BUILD_DIR)/top-%/jm_top_tb: $(TOP_HARNESS_DEPS) top-force
 	@mkdir -p $(BUILD_DIR)/top-$*
 	@echo "top $*: build"
-	@$(VERILATOR) --cc --exe --build $(TOP_SIM_FLAGS_$*) -Wno-fatal $(TOP_VFLAGS_$*) \
+	@MAKEFLAGS= $(VERILATOR) --cc --exe --build $(TOP_SIM_FLAGS_$*) -Wno-fatal $(TOP_VFLAGS_$*) \
 	  -f $(RTL_F) -f $(MODELS_F) -f $(TOP_SVA_F) -f $(TOP_PERF_F) --top-module $(TOP) -GBUILD=$(build_value_$*) \
 	  --Mdir $(BUILD_DIR)/top-$* -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_$*) \
 	  $(TOP_HARNESS_SRCS) > $(BUILD_DIR)/top-$*/build.log 2>&1 || \
