@@ -684,33 +684,58 @@ Verification
        the conversion, post-process and softmax tests of
        ``top_large.list``. CI runs them on the small build.
    * - ``make coverage`` on the whole of ``make test``
-     - Not run to its end. The report was run on the coverage files of
-       ``make test-sb``, ``make test-spad``, ``make test-pe``,
-       ``make test-sfu``, ``make test-dma`` and ``make test-ctrl-small``
-       and of the four seeds of the small-build sequencer testbench, with
-       the exclusions of commit 47b5455. Their units reached 1,827 of 1,839
-       lines (99.3%) and 1,075 of 1,109 branches (96.9%). 113 of 147 cover
-       points were hit. The 34 others are the matmul format pairs, the
-       output formats and overflow modes, the operand prefetch and C store
-       errors and some SLVERR or DECERR bins of ``jm_cmd_chk``, which the
-       control testbench does not produce, and the waived point below. The
-       small top, the other unit testbenches and the top-level tests were
-       not run with coverage, so the figures of the whole and the cover
-       points that only the top-level tests reach are not known, and
-       ``make coverage`` may fail on its first full run.
+     - Run in parts on commit 0c479f4, whose RTL is that of 6ed2abe, and
+       not as one ``make coverage``. The files came from ``make test-top``
+       (116 small-build tests, 114 of them on the top built before the last
+       change of ``jm_acc_slice_chk``), from the unit targets of
+       ``make test`` and from ``make test-acc`` after that change.
+       ``make coverage-report`` then failed, because ``make test-ctrl``
+       fails on both builds (below) and leaves no coverage file.
+       ``dv/py/coverage_report.py`` on the other 190 of the 196 files gave
+       3,178 of 3,216 lines (98.8%) and 1,834 of 1,874 branches (97.9%)
+       with the exclusions of that commit, and all 151 cover points were
+       hit. Every unit reached 90% of lines and of branches except the
+       lines of colred (53 of 61, 86.9%). Of the 38 unhit lines, 34 are
+       function arms that Verilator cannot count (below). The other four
+       are the branch of ``jm_feed_pick`` that takes a scale group from two
+       held lines, which needs a group to straddle the same line boundary
+       as the group before it. The block scale layout of the specification
+       places the groups of a pass one row of scales apart, which reads as
+       unreachable by a legal command. That was reasoned from the code and
+       not proved, so the lines are left unhit rather than excluded.
+   * - Function arms that return
+     - Verilator 5.052 never counts a ``case`` item or ``if`` arm that
+       ends in ``return`` inside a function. A stand-alone function with
+       three such arms, called every cycle, had all of them at 0, and the
+       same function written with one assignment per arm and a single
+       ``return`` was counted. ``make coverage`` therefore reports 34 lines
+       and 26 case items unhit in ``engine_of`` of ``jm_cmd``,
+       ``lsb_exponent`` of ``jm_colred_col``, five functions of
+       ``jm_vpu_cvt`` and ``size_log_of`` of ``jm_vpu_issue``. They are
+       not excluded.
+   * - ``make test-ctrl`` on commit 6ed2abe
+     - Fails on every seed of both builds in its abort phase, where
+       ``jm_cmd_chk`` stops the run with "abort released before the DMA and
+       the sequencer were idle" (cycle 23,461 small and 23,101 large, seed
+       1). The cause was not traced. The run stops before it writes its
+       coverage file, so ``make coverage`` fails on the six missing files.
    * - Time of ``make ci`` with coverage
-     - Not measured. CI time was last measured without coverage (below).
-       The instrumented builds add compile time, mostly in the small top,
-       whose 40,000 coverage points are registered in long generated
-       functions that are split at 2,000 statements.
+     - Not measured on an idle machine. The instrumented small top, built
+       by ``make build/top-small/jm_top_tb JOBS=3`` on commit f750fae while
+       other builds kept the load of the 8 cores between 30 and 45, took
+       1,348 s. Its largest generated file, the coverage point
+       registration, compiled in 74 s at -O0 and in 2,002 s at the -O1
+       used before that commit, on the same machine at the same time. The
+       slow code of every Verilator build is now compiled at -O0 and the
+       fast code at -O1. The top builds also clear MAKEFLAGS, because
+       Verilator leaves out the -j of ``--build-jobs`` and compiles through
+       the shared job server whenever MAKEFLAGS names one, so the small top
+       of ``make ci`` had shared the 8 job slots with every other target.
+       On the same loaded machine ``make test-top`` ran 115 small-build
+       tests in 3,000 s at JOBS=3 after the build, and the unit targets of
+       ``make test`` took 6,021 s with their builds.
    * - ``make coverage-large``
      - Not run.
-   * - Cover point ``jm_axi_mst_chk.c_reads_writes_at_limit`` (64 reads
-       and 32 writes outstanding at once)
-     - No test keeps both limits reached in the same cycle, so the point
-       is waived in ``dv/tests/coverage_exclusions.txt`` and
-       ``make coverage`` prints it as not hit. The waiver must go once a
-       test reaches it.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
      - B in the scratchpad takes one line per K row, so the largest K that
        fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and
