@@ -593,14 +593,10 @@ that has no report as not run, and fails.
 
    * - Unit
      - State
-   * - ``regs``, ``axi_mst``, ``colred_col``, ``acc_slice``
-     - Not run to the end. On the shared 8-core machine the PE and the
-       CORDIC stage took 34 and 46 minutes in the flow, most of it in the
-       detailed router. The layout of the registers (4,541 cells after
-       synthesis) was started on commit 9af71e2 and stopped unfinished in
-       the first pass of the detailed router, after clock tree synthesis
-       had found no setup violation and inserted 641 hold buffers. The
-       other three were not started.
+   * - ``axi_mst``, ``colred_col``, ``acc_slice``
+     - Not run. On the shared 8-core machine a layout of 3,000 to 6,000
+       cells takes 35 to 55 minutes, half of it in the detailed router
+       (``syn/README.rst``), and the layouts run one at a time.
    * - ``sb``, ``cmd``, ``dma``, ``seq``, ``feed``, ``spad``, ``pe_col``,
        ``colred_col_large``, ``acc_slice_large``
      - Not run. These are the larger units, from the scoreboard's 13,172
