@@ -593,10 +593,11 @@ that has no report as not run, and fails.
 
    * - Unit
      - State
-   * - ``axi_mst``, ``colred_col``, ``acc_slice``
-     - Not run. On the shared 8-core machine a layout of 3,000 to 6,000
-       cells takes 35 to 55 minutes, half of it in the detailed router
-       (``syn/README.rst``), and the layouts run one at a time.
+   * - ``axi_mst``, ``acc_slice``
+     - Not run. On the shared 8-core machine a layout of 3,000 to 9,000
+       cells takes 35 to 55 minutes, a third to a half of it in the
+       detailed router (``syn/README.rst``), and the layouts run one at a
+       time.
    * - ``sb``, ``cmd``, ``dma``, ``seq``, ``feed``, ``spad``, ``pe_col``,
        ``colred_col_large``, ``acc_slice_large``
      - Not run. These are the larger units, from the scoreboard's 13,172
