@@ -22,6 +22,8 @@ pnr_params_sb := ENTRIES jm_cmd_pkg::SB_ENTRIES RESERVED jm_cmd_pkg::SB_RESERVED
 	RELEASES jm_cmd_pkg::SB_RELEASE_PORTS
 pnr_design_axi_mst := jm_axi_mst
 pnr_params_axi_mst := $(PNR_SMALL)
+# the register slices take about 900 of the AXI master's inputs straight into flops
+pnr_flow_axi_mst := PRE_CTS_TCL=$(abspath syn/pnr_hold.tcl) JM_HOLD_BUFFER_PERCENT=50
 pnr_design_pe := jm_pe
 pnr_params_pe := FP4_LANE 0
 pnr_design_colred_col := jm_colred_col
@@ -71,8 +73,10 @@ $(foreach unit,$(PNR_UNITS),$(eval pnr-$(unit): $(PNR_DIR)/$(unit).done))
 pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) JM_VARIANT=$(1) \
 	JM_DESIGN=$(pnr_design_$(1)) JM_PARAMS="$(pnr_params_$(1))" NUM_CORES=$(PNR_CORES) \
-	POST_FINAL_REPORT_TCL=$(abspath syn/pnr_corners.tcl) \
+	POST_FINAL_REPORT_TCL=$(abspath syn/pnr_corners.tcl) $(pnr_flow_$(1)) \
 	$(PNR_RESULTS)/$(1)/5_route.odb $(PNR_LOGS)/$(1)/6_report.log $(PNR_RESULTS)/$(1)/6_final.sdc
+
+$(PNR_DIR)/axi_mst.done: syn/pnr_hold.tcl
 
 $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit).done): $(PNR_DIR)/%.done: $(PNR_SOURCES)
 	@mkdir -p $(PNR_DIR)
