@@ -65,6 +65,8 @@ def read_route_log(path):
 def read_unit(root, unit):
     done = root / f"{unit}.done"
     if not done.is_file():
+        if (root / f"{unit}.flow.log").is_file():
+            raise ReportError(f"flow failed or unfinished, see {root / unit}.flow.log")
         raise ReportError("not run")
     commit = done.read_text().strip()
     flow = root / "flow"
