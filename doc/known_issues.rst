@@ -593,7 +593,23 @@ that has no report as not run, and fails.
 
    * - Unit
      - State
-   * - ``axi_mst``, ``acc_slice``
+   * - ``axi_mst``
+     - Fails. The flow stops in clock tree synthesis with
+       ``RSZ-0060`` (maximum buffer count reached) and leaves no routed
+       result. The register slices (``jm_axi_slice``) capture about 900
+       inputs directly in flops, ``m_axi_rdata`` and the other AXI
+       channels among them. With the SDC's minimum input delay of zero,
+       each of these flops needs a data delay of about the clock tree
+       latency (up to 0.16 ns, the worst on the reset pin of
+       ``u_aw.u_slice.out_valid``). At commit 6ed2abe the resizer's
+       default cap of 20% of the instances stopped hold repair after
+       1,153 buffers with -0.081 ns left. At a9558c0
+       (``syn/pnr_hold.tcl``, cap of 50%) it stopped after 2,882 buffers
+       with -0.073 ns and 7.1 ns of total negative hold slack left. No
+       third attempt was made. The AXI inputs of the top are timed with
+       the same zero minimum delay, so the same hold repair is needed
+       there.
+   * - ``acc_slice``
      - Not run. On the shared 8-core machine a layout of 3,000 to 9,000
        cells takes 35 to 55 minutes, a third to a half of it in the
        detailed router (``syn/README.rst``), and the layouts run one at a

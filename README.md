@@ -187,7 +187,7 @@ Slack is in ns, and cells include the buffers added by the flow.
 |---|---|---|---|---|---|---|---|---|
 | Registers (`regs`) | whole | 6ed2abe | 6,336 | 0.756 | 0.027 | 1.199 | 0.005 | pass |
 | Scoreboard (`sb`) | whole | not run | | | | | | |
-| AXI master (`axi_mst`) | whole | not run | | | | | | |
+| AXI master (`axi_mst`) | whole | a9558c0 | 4,566 before layout | | | | | fail, stopped in clock tree synthesis with hold slack of -0.073 ns |
 | Command processor (`cmd`) | whole | not run | | | | | | |
 | DMA (`dma`) | whole | not run | | | | | | |
 | Sequencer (`seq`) | whole | not run | | | | | | |
@@ -201,6 +201,10 @@ Slack is in ns, and cells include the buffers added by the flow.
 | Special-function lane (`cordic_stage`) | one CORDIC stage of 73 | 9af71e2 | 3,691 | 0.272 | 0.021 | 0.956 | 0.001 | pass |
 | Reduction column, large build (`colred_col_large`) | one column of 64 | not run | | | | | | |
 | Accumulator slice, large build (`acc_slice_large`) | one slice of 32 | not run | | | | | | |
+
+The AXI master stops in clock tree synthesis, because the resizer
+reaches its cap on hold buffers before every input that enters a flop
+directly is delayed past the clock tree. It has no routed figures.
 
 The PE array, the column reduction, the accumulator and a
 special-function lane are each past 40,000 cells in the small build.
