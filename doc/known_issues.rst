@@ -614,13 +614,26 @@ that has no report as not run, and fails.
        cells takes 35 to 55 minutes, a third to a half of it in the
        detailed router (``syn/README.rst``), and the layouts run one at a
        time.
-   * - ``sb``, ``cmd``, ``dma``, ``seq``, ``feed``, ``spad``, ``pe_col``,
-       ``colred_col_large``, ``acc_slice_large``
-     - Not run. These are the larger units, from the scoreboard's 13,172
-       cells to the large accumulator slice's 32,891 in ``make synth``.
-       The command processor, DMA, sequencer, feeder and scratchpad have
-       not been synthesized on their own, so their size, and with it
-       whether they can be laid out whole, has not been checked.
+   * - ``sb``, ``dma``, ``colred_col_large``
+     - Not run, for lack of time on the shared machine. The scoreboard
+       is 14,177 cells and the large reduction column 12,531 in ``make
+       synth``. The peak memory of the runs so far (2.5 GB for 4,541 cells
+       after synthesis, 3.2 GB for 7,697) puts them below 6 GB. The DMA
+       has not been synthesized alone, so its size is not known.
+   * - ``cmd``
+     - Not run. The command processor alone is 90,894 cells (commit
+       5e1142c), past 40,000, and ``jm_cmd`` has no parameter that
+       gives a smaller form with the same structure. Laid out whole it
+       would need about 27 GB, at the flow's 18 GB for 60,000 cells.
+   * - ``seq``, ``pe_col``, ``acc_slice_large``
+     - Not run. They are below 40,000 cells (31,773 for the sequencer,
+       about 37,600 for 16 PEs, 32,891 for the large slice), but the peak
+       memory expected from the runs so far, 8 to 10 GB, is more than the
+       shared machine leaves beside its large job.
+   * - ``feed``, ``spad``
+     - Not run. Neither has been synthesized alone, so their size is not
+       known. The feeder alone did not get through ABC in about 90
+       minutes (Timing).
    * - Post-processor (``jm_vpu``)
      - No row in ``make pnr``. It contains the special-function unit with
        four lanes of about 229,000 cells each, and no reduced form of the
