@@ -188,7 +188,7 @@ Slack is in ns, and cells include the buffers added by the flow.
 | Registers (`regs`) | whole | 6ed2abe | 6,336 | 0.756 | 0.027 | 1.199 | 0.005 | pass |
 | Scoreboard (`sb`) | whole | not run | | | | | | |
 | AXI master (`axi_mst`) | whole | a9558c0 | 4,566 before layout | | | | | fail, stopped in clock tree synthesis with hold slack of -0.073 ns |
-| Command processor (`cmd`) | whole | not run | | | | | | |
+| Command processor (`cmd`) | whole, past 40,000 cells | not run | | | | | | |
 | DMA (`dma`) | whole | not run | | | | | | |
 | Sequencer (`seq`) | whole | not run | | | | | | |
 | Scratchpad (`spad`) | whole, 32 `fakeram7_256x256` | not run | | | | | | |
