@@ -609,16 +609,12 @@ that has no report as not run, and fails.
        third attempt was made. The AXI inputs of the top are timed with
        the same zero minimum delay, so the same hold repair is needed
        there.
-   * - ``acc_slice``
-     - Not run. On the shared 8-core machine a layout of 3,000 to 9,000
-       cells takes 35 to 55 minutes, a third to a half of it in the
-       detailed router (``syn/README.rst``), and the layouts run one at a
-       time.
    * - ``sb``, ``dma``, ``colred_col_large``
      - Not run, for lack of time on the shared machine. The scoreboard
        is 14,177 cells and the large reduction column 12,531 in ``make
        synth``. The peak memory of the runs so far (2.5 GB for 4,541 cells
-       after synthesis, 3.2 GB for 7,697) puts them below 6 GB. The DMA
+       after synthesis, 3.2 GB for 7,697 and 4.6 GB for 8,592 with eight
+       macros) puts them near 5 GB. The DMA
        has not been synthesized alone, so its size is not known.
    * - ``cmd``
      - Not run. The command processor alone is 90,894 cells (commit
