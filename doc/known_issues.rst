@@ -614,8 +614,8 @@ that has no report as not run, and fails.
        is 14,177 cells and the large reduction column 12,531 in ``make
        synth``. The peak memory of the runs so far (2.5 GB for 4,541 cells
        after synthesis, 3.2 GB for 7,697 and 4.6 GB for 8,592 with eight
-       macros) puts them near 5 GB. The DMA
-       has not been synthesized alone, so its size is not known.
+       macros) puts them near 5 GB. The DMA has not been synthesized
+       alone, so its size is not known.
    * - ``cmd``
      - Not run. The command processor alone is 90,894 cells (commit
        5e1142c), past 40,000, and ``jm_cmd`` has no parameter that
@@ -624,7 +624,7 @@ that has no report as not run, and fails.
    * - ``seq``, ``pe_col``, ``acc_slice_large``
      - Not run. They are below 40,000 cells (31,773 for the sequencer,
        about 37,600 for 16 PEs, 32,891 for the large slice), but the peak
-       memory expected from the runs so far, 8 to 10 GB, is more than the
+       memory expected from the runs so far, 8 GB or more, is more than the
        shared machine leaves beside its large job.
    * - ``feed``, ``spad``
      - Not run. Neither has been synthesized alone, so their size is not
