@@ -539,21 +539,43 @@ that has no report as not run, and fails.
 
    * - Unit
      - State
-   * - ``regs``, ``axi_mst``, ``colred_col``, ``acc_slice``
-     - Not run to the end. On the shared 8-core machine the PE and the
-       CORDIC stage took 34 and 46 minutes in the flow, most of it in the
-       detailed router. The layout of the registers (4,541 cells after
-       synthesis) was started on commit 9af71e2 and stopped unfinished in
-       the first pass of the detailed router, after clock tree synthesis
-       had found no setup violation and inserted 641 hold buffers. The
-       other three were not started.
-   * - ``sb``, ``cmd``, ``dma``, ``seq``, ``feed``, ``spad``, ``pe_col``,
-       ``colred_col_large``, ``acc_slice_large``
-     - Not run. These are the larger units, from the scoreboard's 13,172
-       cells to the large accumulator slice's 32,891 in ``make synth``.
-       The command processor, DMA, sequencer, feeder and scratchpad have
-       not been synthesized on their own, so their size, and with it
-       whether they can be laid out whole, has not been checked.
+   * - ``axi_mst``
+     - Fails. The flow stops in clock tree synthesis with
+       ``RSZ-0060`` (maximum buffer count reached) and leaves no routed
+       result. The register slices (``jm_axi_slice``) capture about 900
+       inputs directly in flops, ``m_axi_rdata`` and the other AXI
+       channels among them. With the SDC's minimum input delay of zero,
+       each of these flops needs a data delay of about the clock tree
+       latency (up to 0.16 ns, the worst on the reset pin of
+       ``u_aw.u_slice.out_valid``). At commit 6ed2abe the resizer's
+       default cap of 20% of the instances stopped hold repair after
+       1,153 buffers with -0.081 ns left. At a9558c0
+       (``syn/pnr_hold.tcl``, cap of 50%) it stopped after 2,882 buffers
+       with -0.073 ns and 7.1 ns of total negative hold slack left. No
+       third attempt was made. The AXI inputs of the top are timed with
+       the same zero minimum delay, so the same hold repair is needed
+       there.
+   * - ``sb``, ``dma``, ``colred_col_large``
+     - Not run, for lack of time on the shared machine. The scoreboard
+       is 14,177 cells and the large reduction column 12,531 in ``make
+       synth``. The peak memory of the runs so far (2.5 GB for 4,541 cells
+       after synthesis, 3.2 GB for 7,697 and 4.6 GB for 8,592 with eight
+       macros) puts them near 5 GB. The DMA has not been synthesized
+       alone, so its size is not known.
+   * - ``cmd``
+     - Not run. The command processor alone is 90,894 cells (commit
+       5e1142c), past 40,000, and ``jm_cmd`` has no parameter that
+       gives a smaller form with the same structure. Laid out whole it
+       would need about 27 GB, at the flow's 18 GB for 60,000 cells.
+   * - ``seq``, ``pe_col``, ``acc_slice_large``
+     - Not run. They are below 40,000 cells (31,773 for the sequencer,
+       about 37,600 for 16 PEs, 32,891 for the large slice), but the peak
+       memory expected from the runs so far, 8 GB or more, is more than the
+       shared machine leaves beside its large job.
+   * - ``feed``, ``spad``
+     - Not run. Neither has been synthesized alone, so their size is not
+       known. The feeder alone did not get through ABC in about 90
+       minutes (Timing).
    * - Post-processor (``jm_vpu``)
      - No row in ``make pnr``. It contains the special-function unit with
        four lanes of about 229,000 cells each, and no reduced form of the

@@ -161,7 +161,7 @@ packages.
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | 0.142 ns at commit 69ba53a | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. At 9e084a5 synthesis stopped at the flow's memory guard, which dbb216e raises. | `make synth` |
-| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The PE and the CORDIC stage pass, and the other units have no result yet (see Layout below). | `make pnr` |
+| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. Five units pass (registers, PE, reduction column, accumulator slice, CORDIC stage). The AXI master fails in clock tree synthesis, and the other units have no result yet (see Layout below). | `make pnr` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines and 97.9% of branches, all 151 cover points hit, on commit 0c479f4 from 190 of the 196 files (`make test-ctrl` fails and writes none, so `make coverage` fails), see `doc/known_issues.rst` | `make coverage` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
 | `.ci/run` on a fresh clone, 8 cores | 10 minutes | missed, 1,206 s at commit 1423c03 (lint 119 s, elab 620 s, mutants 1,108 s, test 1,205 s), with a synthesis run on the same machine | `.ci/run` |
@@ -190,22 +190,26 @@ Slack is in ns, and cells include the buffers added by the flow.
 
 | Unit | Size | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 |---|---|---|---|---|---|---|---|---|
-| Registers (`regs`) | whole | not run | | | | | | |
+| Registers (`regs`) | whole | 6ed2abe | 6,336 | 0.756 | 0.027 | 1.199 | 0.005 | pass |
 | Scoreboard (`sb`) | whole | not run | | | | | | |
-| AXI master (`axi_mst`) | whole | not run | | | | | | |
-| Command processor (`cmd`) | whole | not run | | | | | | |
+| AXI master (`axi_mst`) | whole | a9558c0 | 4,566 before layout | | | | | fail, stopped in clock tree synthesis with hold slack of -0.073 ns |
+| Command processor (`cmd`) | whole, past 40,000 cells | not run | | | | | | |
 | DMA (`dma`) | whole | not run | | | | | | |
 | Sequencer (`seq`) | whole | not run | | | | | | |
 | Scratchpad (`spad`) | whole, 32 `fakeram7_256x256` | not run | | | | | | |
 | Feeder (`feed`) | whole | not run | | | | | | |
 | PE array (`pe_col`) | one column of 16 | not run | | | | | | |
 | PE (`pe`) | one PE | 94ee7ef | 2,941 | 0.245 | 0.015 | 0.970 | 0.006 | pass |
-| Column reduction (`colred_col`) | one column of 16 | not run | | | | | | |
-| Accumulator (`acc_slice`) | one slice of 8, 8 `fakeregfile_128x64` | not run | | | | | | |
+| Column reduction (`colred_col`) | one column of 16 | 5b331bd | 8,980 | 0.594 | 0.058 | 1.113 | 0.017 | pass |
+| Accumulator (`acc_slice`) | one slice of 8, 8 `fakeregfile_128x64` | b3d0ead | 10,359 | 0.572 | 0.069 | 1.078 | 0.012 | pass |
 | Post-processor | no reduced form | not run | | | | | | |
 | Special-function lane (`cordic_stage`) | one CORDIC stage of 73 | 9af71e2 | 3,691 | 0.272 | 0.021 | 0.956 | 0.001 | pass |
 | Reduction column, large build (`colred_col_large`) | one column of 64 | not run | | | | | | |
 | Accumulator slice, large build (`acc_slice_large`) | one slice of 32 | not run | | | | | | |
+
+The AXI master stops in clock tree synthesis, because the resizer
+reaches its cap on hold buffers before every input that enters a flop
+directly is delayed past the clock tree. It has no routed figures.
 
 The PE array, the column reduction, the accumulator and a
 special-function lane are each past 40,000 cells in the small build.
