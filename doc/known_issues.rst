@@ -478,11 +478,11 @@ the feeder with 0.556 ns. Commit 5e1142c picks the next fetch pointer
 from sums formed beside the burst sizing, which takes a 16-bit addition
 off the worst path, and the small top has not been timed with it.
 
-Units that the tops synthesize as ordinary logic were also run alone, as
-extra units of the same flow (``make syn_design_X=...
-'syn_params_X=...' 'SYN_UNITS=X' build/synth/X.v`` and ``syn/sta.tcl``
-on the netlist). Every port then carries the 0.52 ns input or output
-delay of the SDC.
+Units that the tops synthesize as ordinary logic are also timed alone,
+as units of ``make synth`` (``cmd_small``, ``seq_small``, ``seq_large``,
+``dma_small``, ``feed_small``, each run as ``make
+build/synth/<unit>.sta``). Every port then carries the 0.52 ns input or
+output delay of the SDC.
 
 .. list-table::
    :header-rows: 1
@@ -494,17 +494,17 @@ delay of the SDC.
      - Cells
      - Area (um2)
    * - Command processor (``jm_cmd``), small
-     - 7a429f0
-     - -0.096 ns (missed)
-     - ``regs_cmd_ctrl`` (semaphore index) to the semaphores
-     - 89,701
-     - 12,781
+     - 6ed2abe
+     - -0.042 ns (missed)
+     - ``regs_cmd_ctrl`` (ring size) to the fetch pointer
+     - 107,438
+     - 15,066
    * - Command processor, small
-     - 5e1142c
-     - -0.071 ns (missed)
-     - ``regs_cmd_ctrl`` (semaphore write data) to the semaphores
-     - 90,894
-     - 12,894
+     - 10d3050
+     - 0.022 ns
+     - ``regs_cmd_ctrl`` (ring tail) to the fetch pointer
+     - 106,510
+     - 14,993
    * - Sequencer (``jm_seq``), small
      - 7a429f0
      - 0.181 ns
@@ -512,32 +512,72 @@ delay of the SDC.
        prefetch descriptor)
      - 31,773
      - 4,245
+   * - Sequencer, small
+     - 62c0bfd
+     - 0.230 ns
+     - ``u_plan.plan`` to ``seq_dma_desc``
+     - 35,611
+     - 4,757
+   * - Sequencer, large
+     - 62c0bfd
+     - 0.155 ns
+     - ``u_group.height_log2_q`` to ``seq_dma_desc``
+     - 34,150
+     - 4,607
+   * - DMA (``jm_dma``), small
+     - 62c0bfd
+     - 0.782 ns
+     - ``cmd_eng_abort`` to ``u_wr.u_agen.index1_q``
+     - 221,503
+     - 30,168
+   * - Feeder (``jm_feed``), small
+     - 62c0bfd
+     - 0.153 ns
+     - ``wt_wr_ptr_q`` to ``u_wt_reader.credit_q``
+     - 282,780
+     - 39,126
 
-The command processor misses alone only on paths from
-``regs_cmd_ctrl``, whose bits are flops of ``jm_regs`` (``sem_wdata_q``,
-``ring_log2_q`` and the tail). In the tops they start about 0.45 ns
-earlier than a block's input delay assumes, and the small top times the
-fetch path with 0.142 ns. The flow maps every addition as a carry chain
-of MAJ cells (about 47 ps a bit), so a 32-bit addition takes 1.5 ns and
-does not fit behind a port with 0.52 ns of input delay. At 5e1142c the
-fetch pointer path is -0.036 ns (from -0.081 ns) and the semaphore path
--0.071 ns. Paths from the block's own flops meet with 0.319 ns or more.
-The tightest of them runs from the read pointer of the decode output
-queue through the issue decision into the semaphore addition, and the
-queue's multiplexer in front of issue is not on any path under 0.3 ns.
+The command processor missed alone on paths from ``regs_cmd_ctrl``,
+whose bits are flops of ``jm_regs``. At 6ed2abe the ring size reached
+the fetch pointer through the ring mask and the burst sizing with
+-0.042 ns, and the semaphore write data reached the semaphores through
+a 32-bit addition with -0.002 ns. The flow maps every addition as a
+carry chain of MAJ cells (about 47 ps a bit), so a 32-bit addition takes
+1.5 ns and does not fit behind a port with 0.52 ns of input delay.
+Commit 10d3050 removes both causes. Fetch and control read flopped
+copies of the ring size and base, which software can write only while
+the ring is disabled. A signal whose semaphore the register port writes
+in the same cycle waits one cycle and then adds to the written value,
+so the written value reaches the semaphore without an adder. The ring
+tail is still read at the port, and its path through the burst sizing
+into the fetch pointer is the worst path alone (0.022 ns). The tightest
+path between the block's own flops runs from the read pointer of the
+decode output queue through the issue decision into the semaphores
+(0.234 ns).
 
 The sequencer's worst path alone ends at its DMA descriptor output,
-combinational from the tile height through the row count and the row
-bytes of the prefetch request. Inside the small top the DMA side of it
-meets, with the DMA's worst path at 0.515 ns. The halved-tile and
-held-buffer logic meets with 0.48 ns or more. The large-build sequencer
-(0.078 ns alone on this path before) was not timed again. The feeder
-alone (small build) and the large-build transpose buffer
-(``jm_feed_tpose``, 131,072 bits in flops) alone were started as extra
-units and stopped without a result after about 90 minutes in ABC on a
-machine shared with other jobs, so the area and timing of the feeder's
-flop buffers in the large build are not known. The feeder inside the
-small top meets with 0.556 ns.
+combinational from the held plan and the tile height through the row
+count and the row bytes of the prefetch request. Inside a top the DMA
+registers that descriptor, so the 0.52 ns output delay of the unit alone
+stands in for the DMA's intake. The sequencer of 62c0bfd (split into
+submodules, with the early release of its regions) meets alone on both
+builds, and no path from an input port is under 0.3 ns. The large build
+meets on the same path (0.155 ns, 0.078 ns before the split), and
+between its own flops from the command register into the A reservation
+of the plan (0.319 ns). The DMA alone, with its early release ports,
+meets with 0.782 ns, and its worst path starts at the abort port.
+
+The feeder alone keeps the boundaries of its submodules, so that ABC
+maps each of them on its own. An earlier flat run had not ended after
+90 minutes in ABC. On the small build its worst path runs from the
+weight-line write pointer into the credit count of the weight reader
+(0.153 ns). The flop transpose (``jm_feed_tpose``, 32,768 bits) takes
+173,720 cells and 24,464 um2 with 32,811 flops, and the column buffer
+for transposed B (``jm_feed_wtcol``, 8,192 bits) takes 36,045 cells and
+4,838 um2 with 6,152 flops. Synthesis removes the 2,048 bits that no
+tile reads (bytes 16 to 31 of columns 8 to 15, which the split mode
+never selects). The large build's buffers (131,072 and 65,536 bits)
+were not run alone.
 
 The large top of commit 9e084a5 was not timed. Yosys stopped after 55
 minutes at the flow's memory guard, because the feeder's column buffer
