@@ -78,6 +78,15 @@ syn_blocks_large += sfu_lane:jm_sfu_lane
 syn_blocks_small += sfu_lane:jm_sfu_lane
 endif
 endif
+# the post-processor alone reads its special-function lanes as timing models, like a top
+ifneq ($(filter sfu_lane:jm_sfu_lane,$(syn_blocks_small)),)
+SYN_UNITS += vpu_small
+SYN_KEEP += vpu_small
+syn_design_vpu_small := jm_vpu
+syn_params_vpu_small := BUILD jm_pkg::JM_BUILD_SMALL
+syn_blocks_vpu_small := sfu_lane:jm_sfu_lane
+endif
+
 syn_blocks_top_large := $(syn_blocks_large)
 syn_blocks_top_small := $(syn_blocks_small)
 
@@ -120,12 +129,12 @@ syn_sta_rule = \
 $(foreach name,$(SYN_UNITS) $(SYN_TOPS),$(SYN_DIR)/$(name).v): $(SYN_DIR)/%.v: $(SYN_SOURCES)
 	$(syn_netlist_rule)
 
-$(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit).sta): $(SYN_DIR)/%.sta: $(SYN_DIR)/%.v \
-		syn/sta.tcl syn/jm_mxu.sdc
-	$(call syn_sta_rule,$(SYN_DIR)/$*.lib,)
-
-# the tops read their blocks as timing models written by the unit runs
+# the tops, and a unit with blocks, read them as timing models written by the unit runs
 .SECONDEXPANSION:
+$(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit).sta): $(SYN_DIR)/%.sta: $(SYN_DIR)/%.v \
+		syn/sta.tcl syn/jm_mxu.sdc $$(foreach unit,$$(call syn_block_units,$$*),$(SYN_DIR)/$$(unit).sta)
+	$(call syn_sta_rule,$(SYN_DIR)/$*.lib,$(foreach unit,$(call syn_block_units,$*),$(SYN_DIR)/$(unit).lib))
+
 $(foreach top,$(SYN_TOPS),$(SYN_DIR)/$(top).sta): $(SYN_DIR)/%.sta: $(SYN_DIR)/%.v \
 		syn/sta.tcl syn/jm_mxu.sdc $$(foreach unit,$$(call syn_block_units,$$*),$(SYN_DIR)/$$(unit).sta)
 	$(call syn_sta_rule,,$(foreach unit,$(call syn_block_units,$*),$(SYN_DIR)/$(unit).lib))
