@@ -536,6 +536,12 @@ output delay of the SDC.
      - ``wt_wr_ptr_q`` to ``u_wt_reader.credit_q``
      - 282,780
      - 39,126
+   * - Post-processor (``jm_vpu``), small, lanes as timing models
+     - 6022322
+     - 0.505 ns
+     - ``u_ctrl_norm.out_data`` to the output normalization of lane 1
+     - 202,986 (outside its four special-function lanes)
+     - 31,717
 
 The command processor missed alone on paths from ``regs_cmd_ctrl``,
 whose bits are flops of ``jm_regs``. At 6ed2abe the ring size reached
@@ -579,18 +585,27 @@ tile reads (bytes 16 to 31 of columns 8 to 15, which the split mode
 never selects). The large build's buffers (131,072 and 65,536 bits)
 were not run alone.
 
+The post-processor alone reads its four special-function lanes as the
+timing model of ``sfu_lane``, like a top. Its worst path runs from the
+control pipe into the output normalization of lane 1 (0.505 ns). The
+held scale and bias lines are 11 ``fakeregfile_128x64`` macros, whose
+area is in the figure.
+
 The large top of commit 9e084a5 was not timed. Yosys stopped after 55
 minutes at the flow's memory guard, because the feeder's column buffer
 for transposed B (``jm_feed_wtcol``) is a single memory of 65,536 bits
 in the large build, above the ``SYNTH_MEMORY_MAX_BITS`` of 8,192 then
 set in ``syn/config.mk``. Commit dbb216e raises the guard to 65,536
-bits. The large top has not been synthesized with it, so its last
-figure is the one of commit 36dce41, before the sequencer, scoreboard,
-transposes and walker queue. At that commit the next tightest units of
-the large top were the post-processor (0.245 ns, from the control pipe
-into the output normalization of lane 15), the feeder (0.269 ns, from
-the DMA read FIFO pointer) and the PE array (0.306 ns, on the weight
-bank bits).
+bits. The large top of commit 6ed2abe passed the guard, with that
+column buffer as its largest memory, and reached technology mapping
+after about 110 minutes. It has no timing result, so the last figure of
+the large top is still the one of commit 36dce41, before the sequencer,
+scoreboard, transposes and walker queue. At that commit the next
+tightest units of the large top were the post-processor (0.245 ns, from
+the control pipe into the output normalization of lane 15), the feeder
+(0.269 ns, from the DMA read FIFO pointer) and the PE array (0.306 ns,
+on the weight bank bits). The small top has not been synthesized since
+69ba53a.
 
 The lane is timed with all 73 of its CORDIC stages, so the GELU and
 k ln2 multipliers of the argument reduction and the rounding multiplier
