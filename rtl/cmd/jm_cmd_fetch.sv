@@ -60,7 +60,7 @@ module jm_cmd_fetch
   logic [SLOT_W-1:0] fetch_ptr_q;
   logic [CREDIT_W-1:0] reserved_q;
   logic [CREDIT_W-1:0] credits;
-  logic [SLOT_W-1:0] to_tail;
+  logic [CREDIT_W-1:0] to_tail;
   logic [SLOT_W:0] to_end;
   logic [PAGE_CMD_W-1:0] page_slot;
   logic [PAGE_CMD_W:0] to_page;
@@ -76,12 +76,23 @@ module jm_cmd_fetch
   logic pop;
 
   assign credits = CREDIT_W'(PREFETCH_DEPTH) - reserved_q;
-  assign to_tail = (tail - fetch_ptr_q) & ring_mask;
+
+  // The tail is compared with the pointer after each count below the depth rather than
+  // subtracted, because a subtraction behind the tail port misses the clock on the large build.
+  always_comb begin
+    to_tail = CREDIT_W'(PREFETCH_DEPTH);
+    for (int count = PREFETCH_DEPTH - 1; count >= 0; count--) begin
+      if (((tail ^ (fetch_ptr_q + SLOT_W'(count))) & ring_mask) == '0) begin
+        to_tail = CREDIT_W'(count);
+      end
+    end
+  end
+
   assign to_end = {1'b0, ring_mask} - {1'b0, fetch_ptr_q} + 1'b1;
   assign page_slot = ring_base[CMD_OFS_W+:PAGE_CMD_W] + fetch_ptr_q[PAGE_CMD_W-1:0];
   assign to_page = (PAGE_CMD_W + 1)'(1 << PAGE_CMD_W) - {1'b0, page_slot};
   assign burst_count = min2(
-      min2(credits, clip({1'b0, to_tail})), min2(clip(to_end), clip((SLOT_W + 1)'(to_page)))
+      min2(credits, to_tail), min2(clip(to_end), clip((SLOT_W + 1)'(to_page)))
   );
   assign issue = run && !restart && (burst_count != '0) && (!ar_valid_q || cmd_axi_ar_ready) &&
       burst_push_ready;
