@@ -479,9 +479,9 @@ from sums formed beside the burst sizing, which takes a 16-bit addition
 off the worst path, and the small top has not been timed with it.
 
 Units that the tops synthesize as ordinary logic are also timed alone,
-as units of ``make synth`` (``cmd_small``, ``seq_small``, ``seq_large``,
-``dma_small``, ``feed_small``, each run as ``make
-build/synth/<unit>.sta``). Every port then carries the 0.52 ns input or
+as units of ``make synth`` (``cmd_small``, ``cmd_large``, ``seq_small``,
+``seq_large``, ``dma_small``, ``feed_small``, ``vpu_small``, each run as
+``make build/synth/<unit>.sta``). Every port then carries the 0.52 ns input or
 output delay of the SDC.
 
 .. list-table::
@@ -505,6 +505,24 @@ output delay of the SDC.
      - ``regs_cmd_ctrl`` (ring tail) to the fetch pointer
      - 106,510
      - 14,993
+   * - Command processor, large
+     - 10d3050
+     - -0.073 ns (missed)
+     - ``regs_cmd_ctrl`` (ring tail) to the fetch pointer
+     - 105,331
+     - 14,791
+   * - Command processor, small
+     - 161bab4
+     - 0.080 ns
+     - ``dma_cmd_done`` to the stop point (``u_control.stop_id_q``)
+     - 106,900
+     - 15,039
+   * - Command processor, large
+     - 161bab4
+     - 0.171 ns
+     - ``regs_cmd_ctrl`` (ring tail) to the burst queue of fetch
+     - 106,246
+     - 14,860
    * - Sequencer (``jm_seq``), small
      - 7a429f0
      - 0.181 ns
@@ -555,11 +573,16 @@ copies of the ring size and base, which software can write only while
 the ring is disabled. A signal whose semaphore the register port writes
 in the same cycle waits one cycle and then adds to the written value,
 so the written value reaches the semaphore without an adder. The ring
-tail is still read at the port, and its path through the burst sizing
-into the fetch pointer is the worst path alone (0.022 ns). The tightest
-path between the block's own flops runs from the read pointer of the
-decode output queue through the issue decision into the semaphores
-(0.234 ns).
+tail was then the worst input, through the subtraction that counts the
+slots to the tail (0.022 ns small, -0.073 ns large). Commit 161bab4
+compares the tail with the fetch pointer plus each count below the
+buffer depth instead, which gives the same clipped count without a
+subtraction behind the port, and both builds meet alone. The tail now
+reaches the fetch pointer with 0.215 ns on the small build. The
+tightest path between the block's own flops runs from the read pointer
+of the decode output queue through the issue decision into the
+semaphores (0.171 ns small). The behaviour of 161bab4 is cycle for
+cycle that of 10d3050 (the same logs of the control testbench).
 
 The sequencer's worst path alone ends at its DMA descriptor output,
 combinational from the held plan and the tile height through the row

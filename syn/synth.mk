@@ -50,9 +50,11 @@ syn_params_sb := ENTRIES jm_cmd_pkg::SB_ENTRIES RESERVED jm_cmd_pkg::SB_RESERVED
 endif
 
 # units that the tops synthesize as ordinary logic, timed alone with the SDC on every port
-SYN_UNITS += cmd_small seq_small seq_large dma_small feed_small
+SYN_UNITS += cmd_small cmd_large seq_small seq_large dma_small feed_small
 syn_design_cmd_small := jm_cmd
 syn_params_cmd_small := BUILD jm_pkg::JM_BUILD_SMALL
+syn_design_cmd_large := jm_cmd
+syn_params_cmd_large := BUILD jm_pkg::JM_BUILD_LARGE
 syn_design_seq_small := jm_seq
 syn_params_seq_small := BUILD jm_pkg::JM_BUILD_SMALL
 syn_design_seq_large := jm_seq
