@@ -424,11 +424,11 @@ the feeder with 0.556 ns. Commit 5e1142c picks the next fetch pointer
 from sums formed beside the burst sizing, which takes a 16-bit addition
 off the worst path, and the small top has not been timed with it.
 
-Units that the tops synthesize as ordinary logic were also run alone, as
-extra units of the same flow (``make syn_design_X=...
-'syn_params_X=...' 'SYN_UNITS=X' build/synth/X.v`` and ``syn/sta.tcl``
-on the netlist). Every port then carries the 0.52 ns input or output
-delay of the SDC.
+Units that the tops synthesize as ordinary logic are also timed alone,
+as units of ``make synth`` (``cmd_small``, ``cmd_large``, ``seq_small``,
+``seq_large``, ``dma_small``, ``feed_small``, ``vpu_small``, each run as
+``make build/synth/<unit>.sta``). Every port then carries the 0.52 ns input or
+output delay of the SDC.
 
 .. list-table::
    :header-rows: 1
@@ -440,17 +440,35 @@ delay of the SDC.
      - Cells
      - Area (um2)
    * - Command processor (``jm_cmd``), small
-     - 7a429f0
-     - -0.096 ns (missed)
-     - ``regs_cmd_ctrl`` (semaphore index) to the semaphores
-     - 89,701
-     - 12,781
+     - 6ed2abe
+     - -0.042 ns (missed)
+     - ``regs_cmd_ctrl`` (ring size) to the fetch pointer
+     - 107,438
+     - 15,066
    * - Command processor, small
-     - 5e1142c
-     - -0.071 ns (missed)
-     - ``regs_cmd_ctrl`` (semaphore write data) to the semaphores
-     - 90,894
-     - 12,894
+     - 10d3050
+     - 0.022 ns
+     - ``regs_cmd_ctrl`` (ring tail) to the fetch pointer
+     - 106,510
+     - 14,993
+   * - Command processor, large
+     - 10d3050
+     - -0.073 ns (missed)
+     - ``regs_cmd_ctrl`` (ring tail) to the fetch pointer
+     - 105,331
+     - 14,791
+   * - Command processor, small
+     - 161bab4
+     - 0.080 ns
+     - ``dma_cmd_done`` to the stop point (``u_control.stop_id_q``)
+     - 106,900
+     - 15,039
+   * - Command processor, large
+     - 161bab4
+     - 0.171 ns
+     - ``regs_cmd_ctrl`` (ring tail) to the burst queue of fetch
+     - 106,246
+     - 14,860
    * - Sequencer (``jm_seq``), small
      - 7a429f0
      - 0.181 ns
@@ -458,45 +476,105 @@ delay of the SDC.
        prefetch descriptor)
      - 31,773
      - 4,245
+   * - Sequencer, small
+     - 62c0bfd
+     - 0.230 ns
+     - ``u_plan.plan`` to ``seq_dma_desc``
+     - 35,611
+     - 4,757
+   * - Sequencer, large
+     - 62c0bfd
+     - 0.155 ns
+     - ``u_group.height_log2_q`` to ``seq_dma_desc``
+     - 34,150
+     - 4,607
+   * - DMA (``jm_dma``), small
+     - 62c0bfd
+     - 0.782 ns
+     - ``cmd_eng_abort`` to ``u_wr.u_agen.index1_q``
+     - 221,503
+     - 30,168
+   * - Feeder (``jm_feed``), small
+     - 62c0bfd
+     - 0.153 ns
+     - ``wt_wr_ptr_q`` to ``u_wt_reader.credit_q``
+     - 282,780
+     - 39,126
+   * - Post-processor (``jm_vpu``), small, lanes as timing models
+     - 6022322
+     - 0.505 ns
+     - ``u_ctrl_norm.out_data`` to the output normalization of lane 1
+     - 202,986 (outside its four special-function lanes)
+     - 31,717
 
-The command processor misses alone only on paths from
-``regs_cmd_ctrl``, whose bits are flops of ``jm_regs`` (``sem_wdata_q``,
-``ring_log2_q`` and the tail). In the tops they start about 0.45 ns
-earlier than a block's input delay assumes, and the small top times the
-fetch path with 0.142 ns. The flow maps every addition as a carry chain
-of MAJ cells (about 47 ps a bit), so a 32-bit addition takes 1.5 ns and
-does not fit behind a port with 0.52 ns of input delay. At 5e1142c the
-fetch pointer path is -0.036 ns (from -0.081 ns) and the semaphore path
--0.071 ns. Paths from the block's own flops meet with 0.319 ns or more.
-The tightest of them runs from the read pointer of the decode output
-queue through the issue decision into the semaphore addition, and the
-queue's multiplexer in front of issue is not on any path under 0.3 ns.
+The command processor missed alone on paths from ``regs_cmd_ctrl``,
+whose bits are flops of ``jm_regs``. At 6ed2abe the ring size reached
+the fetch pointer through the ring mask and the burst sizing with
+-0.042 ns, and the semaphore write data reached the semaphores through
+a 32-bit addition with -0.002 ns. The flow maps every addition as a
+carry chain of MAJ cells (about 47 ps a bit), so a 32-bit addition takes
+1.5 ns and does not fit behind a port with 0.52 ns of input delay.
+Commit 10d3050 removes both causes. Fetch and control read flopped
+copies of the ring size and base, which software can write only while
+the ring is disabled. A signal whose semaphore the register port writes
+in the same cycle waits one cycle and then adds to the written value,
+so the written value reaches the semaphore without an adder. The ring
+tail was then the worst input, through the subtraction that counts the
+slots to the tail (0.022 ns small, -0.073 ns large). Commit 161bab4
+compares the tail with the fetch pointer plus each count below the
+buffer depth instead, which gives the same clipped count without a
+subtraction behind the port, and both builds meet alone. The tail now
+reaches the fetch pointer with 0.215 ns on the small build. The
+tightest path between the block's own flops runs from the read pointer
+of the decode output queue through the issue decision into the
+semaphores (0.171 ns small). The behaviour of 161bab4 is cycle for
+cycle that of 10d3050 (the same logs of the control testbench).
 
 The sequencer's worst path alone ends at its DMA descriptor output,
-combinational from the tile height through the row count and the row
-bytes of the prefetch request. Inside the small top the DMA side of it
-meets, with the DMA's worst path at 0.515 ns. The halved-tile and
-held-buffer logic meets with 0.48 ns or more. The large-build sequencer
-(0.078 ns alone on this path before) was not timed again. The feeder
-alone (small build) and the large-build transpose buffer
-(``jm_feed_tpose``, 131,072 bits in flops) alone were started as extra
-units and stopped without a result after about 90 minutes in ABC on a
-machine shared with other jobs, so the area and timing of the feeder's
-flop buffers in the large build are not known. The feeder inside the
-small top meets with 0.556 ns.
+combinational from the held plan and the tile height through the row
+count and the row bytes of the prefetch request. Inside a top the DMA
+registers that descriptor, so the 0.52 ns output delay of the unit alone
+stands in for the DMA's intake. The sequencer of 62c0bfd (split into
+submodules, with the early release of its regions) meets alone on both
+builds, and no path from an input port is under 0.3 ns. The large build
+meets on the same path (0.155 ns, 0.078 ns before the split), and
+between its own flops from the command register into the A reservation
+of the plan (0.319 ns). The DMA alone, with its early release ports,
+meets with 0.782 ns, and its worst path starts at the abort port.
+
+The feeder alone keeps the boundaries of its submodules, so that ABC
+maps each of them on its own. An earlier flat run had not ended after
+90 minutes in ABC. On the small build its worst path runs from the
+weight-line write pointer into the credit count of the weight reader
+(0.153 ns). The flop transpose (``jm_feed_tpose``, 32,768 bits) takes
+173,720 cells and 24,464 um2 with 32,811 flops, and the column buffer
+for transposed B (``jm_feed_wtcol``, 8,192 bits) takes 36,045 cells and
+4,838 um2 with 6,152 flops. Synthesis removes the 2,048 bits that no
+tile reads (bytes 16 to 31 of columns 8 to 15, which the split mode
+never selects). The large build's buffers (131,072 and 65,536 bits)
+were not run alone.
+
+The post-processor alone reads its four special-function lanes as the
+timing model of ``sfu_lane``, like a top. Its worst path runs from the
+control pipe into the output normalization of lane 1 (0.505 ns). The
+held scale and bias lines are 11 ``fakeregfile_128x64`` macros, whose
+area is in the figure.
 
 The large top of commit 9e084a5 was not timed. Yosys stopped after 55
 minutes at the flow's memory guard, because the feeder's column buffer
 for transposed B (``jm_feed_wtcol``) is a single memory of 65,536 bits
 in the large build, above the ``SYNTH_MEMORY_MAX_BITS`` of 8,192 then
 set in ``syn/config.mk``. Commit dbb216e raises the guard to 65,536
-bits. The large top has not been synthesized with it, so its last
-figure is the one of commit 36dce41, before the sequencer, scoreboard,
-transposes and walker queue. At that commit the next tightest units of
-the large top were the post-processor (0.245 ns, from the control pipe
-into the output normalization of lane 15), the feeder (0.269 ns, from
-the DMA read FIFO pointer) and the PE array (0.306 ns, on the weight
-bank bits).
+bits. The large top of commit 6ed2abe passed the guard, with that
+column buffer as its largest memory, and reached technology mapping
+after about 110 minutes. It has no timing result, so the last figure of
+the large top is still the one of commit 36dce41, before the sequencer,
+scoreboard, transposes and walker queue. At that commit the next
+tightest units of the large top were the post-processor (0.245 ns, from
+the control pipe into the output normalization of lane 15), the feeder
+(0.269 ns, from the DMA read FIFO pointer) and the PE array (0.306 ns,
+on the weight bank bits). The small top has not been synthesized since
+69ba53a.
 
 The lane is timed with all 73 of its CORDIC stages, so the GELU and
 k ln2 multipliers of the argument reduction and the rounding multiplier
