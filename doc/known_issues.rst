@@ -567,7 +567,10 @@ in the large build, above the ``SYNTH_MEMORY_MAX_BITS`` of 8,192 then
 set in ``syn/config.mk``. Commit dbb216e raises the guard to 65,536
 bits. The large top of commit 6ed2abe passed the guard, with that
 column buffer as its largest memory, and reached technology mapping
-after about 110 minutes. It has no timing result, so the last figure of
+after about 110 minutes. Its ABC mapping of the feeder, whose transpose
+and column buffers are flops, was still running about an hour later,
+when the run was stopped to free the machine for the large-build tests.
+It has no timing result, so the last figure of
 the large top is still the one of commit 36dce41, before the sequencer,
 scoreboard, transposes and walker queue. At that commit the next
 tightest units of the large top were the post-processor (0.245 ns, from
@@ -759,25 +762,22 @@ Verification
        post-processor with both. CI runs the top-level tests on the small
        build.
    * - ``make coverage`` on the whole of ``make test``
-     - Run in parts on commit 0c479f4, whose RTL is that of 6ed2abe, and
-       not as one ``make coverage``. The files came from ``make test-top``
-       (116 small-build tests, 114 of them on the top built before the last
-       change of ``jm_acc_slice_chk``), from the unit targets of
-       ``make test`` and from ``make test-acc`` after that change.
-       ``make coverage-report`` then failed, because ``make test-ctrl``
-       fails on both builds (below) and leaves no coverage file.
-       ``dv/py/coverage_report.py`` on the other 190 of the 196 files gave
-       3,178 of 3,216 lines (98.8%) and 1,834 of 1,874 branches (97.9%)
-       with the exclusions of that commit, and all 151 cover points were
-       hit. Every unit reached 90% of lines and of branches except the
-       lines of colred (53 of 61, 86.9%). Of the 38 unhit lines, 34 are
-       function arms that Verilator cannot count (below). The other four
-       are the branch of ``jm_feed_pick`` that takes a scale group from two
-       held lines, which needs a group to straddle the same line boundary
-       as the group before it. The block scale layout of the specification
-       places the groups of a pass one row of scales apart, which reads as
-       unreachable by a legal command. That was reasoned from the code and
-       not proved, so the lines are left unhit rather than excluded.
+     - ``.ci/run`` on commit 6d304d0 ran ``make test`` with the
+       instrumented builds and merged its 200 coverage files. The report
+       stopped at two exclusion entries whose lines had moved, because it
+       fails when an excluded line no longer holds its text. With the
+       positions corrected (commit 709aadd) the same files give 3,182 of
+       3,220 lines (98.8%) and 1,839 of 1,878 branches (97.9%), and all
+       151 cover points were hit. Every unit reaches 90% of lines and of
+       branches except the lines of colred (53 of 61, 86.9%). Of the 38
+       unhit lines, 34 are function arms that Verilator cannot count
+       (below). The other four are the branch of ``jm_feed_pick`` that
+       takes a scale group from two held lines, which needs a group to
+       straddle the same line boundary as the group before it. The block
+       scale layout of the specification places the groups of a pass one
+       row of scales apart, which reads as unreachable by a legal
+       command. That was reasoned from the code and not proved, so the
+       lines are left unhit rather than excluded.
    * - Function arms that return
      - Verilator 5.052 never counts a ``case`` item or ``if`` arm that
        ends in ``return`` inside a function. A stand-alone function with
@@ -788,12 +788,6 @@ Verification
        ``lsb_exponent`` of ``jm_colred_col``, five functions of
        ``jm_vpu_cvt`` and ``size_log_of`` of ``jm_vpu_issue``. They are
        not excluded.
-   * - ``make test-ctrl`` on commit 6ed2abe
-     - Fails on every seed of both builds in its abort phase, where
-       ``jm_cmd_chk`` stops the run with "abort released before the DMA and
-       the sequencer were idle" (cycle 23,461 small and 23,101 large, seed
-       1). The cause was not traced. The run stops before it writes its
-       coverage file, so ``make coverage`` fails on the six missing files.
    * - Time of ``make ci`` with coverage
      - Not measured on an idle machine. The instrumented small top, built
        by ``make build/top-small/jm_top_tb JOBS=3`` on commit f750fae while
