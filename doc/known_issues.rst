@@ -762,22 +762,21 @@ Verification
        post-processor with both. CI runs the top-level tests on the small
        build.
    * - ``make coverage`` on the whole of ``make test``
-     - ``.ci/run`` on commit 6d304d0 ran ``make test`` with the
-       instrumented builds and merged its 200 coverage files. The report
-       stopped at two exclusion entries whose lines had moved, because it
-       fails when an excluded line no longer holds its text. With the
-       positions corrected (commit 709aadd) the same files give 3,182 of
-       3,220 lines (98.8%) and 1,839 of 1,878 branches (97.9%), and all
-       151 cover points were hit. Every unit reaches 90% of lines and of
-       branches except the lines of colred (53 of 61, 86.9%). Of the 38
-       unhit lines, 34 are function arms that Verilator cannot count
-       (below). The other four are the branch of ``jm_feed_pick`` that
-       takes a scale group from two held lines, which needs a group to
-       straddle the same line boundary as the group before it. The block
-       scale layout of the specification places the groups of a pass one
-       row of scales apart, which reads as unreachable by a legal
+     - Part of CI. ``.ci/run`` on commit 1bbf03b merged the 200 coverage
+       files of ``make test`` and passed with 3,185 of 3,223 lines (98.8%)
+       and 1,841 of 1,880 branches (97.9%), and all 151 cover points were
+       hit. Every unit reaches 90% of lines and of branches except the
+       lines of colred (53 of 61, 86.9%), which the whole figure carries.
+       Of the 38 unhit lines, 34 are function arms that Verilator cannot
+       count (below). The other four are the branch of ``jm_feed_pick``
+       that takes a scale group from two held lines, which needs a group
+       to straddle the same line boundary as the group before it. The
+       block scale layout of the specification places the groups of a
+       pass one row of scales apart, which reads as unreachable by a legal
        command. That was reasoned from the code and not proved, so the
-       lines are left unhit rather than excluded.
+       lines are left unhit rather than excluded. The report fails when an
+       excluded line no longer holds its text, so an exclusion moves with
+       every edit above it.
    * - Function arms that return
      - Verilator 5.052 never counts a ``case`` item or ``if`` arm that
        ends in ``return`` inside a function. A stand-alone function with
@@ -789,20 +788,18 @@ Verification
        ``jm_vpu_cvt`` and ``size_log_of`` of ``jm_vpu_issue``. They are
        not excluded.
    * - Time of ``make ci`` with coverage
-     - Not measured on an idle machine. The instrumented small top, built
-       by ``make build/top-small/jm_top_tb JOBS=3`` on commit f750fae while
-       other builds kept the load of the 8 cores between 30 and 45, took
-       1,348 s. Its largest generated file, the coverage point
-       registration, compiled in 74 s at -O0 and in 2,002 s at the -O1
-       used before that commit, on the same machine at the same time. The
-       slow code of every Verilator build is now compiled at -O0 and the
-       fast code at -O1. The top builds also clear MAKEFLAGS, because
-       Verilator leaves out the -j of ``--build-jobs`` and compiles through
-       the shared job server whenever MAKEFLAGS names one, so the small top
-       of ``make ci`` had shared the 8 job slots with every other target.
-       On the same loaded machine ``make test-top`` ran 115 small-build
-       tests in 3,000 s at JOBS=3 after the build, and the unit targets of
-       ``make test`` took 6,021 s with their builds.
+     - ``.ci/run`` on a fresh clone of commit 1bbf03b with an empty HOME
+       passed in 4,136 s on 8 cores, while ``make test-top-large`` ran on
+       the same machine (load average about 16). Counted from the start
+       of make, lint passed after 366 s, formal after 535 s, elab after
+       1,803 s, test after 3,964 s, coverage after 3,980 s and mutants
+       after 4,135 s. The yosys elaboration of the large top and the
+       instrumented small top with its 118 tests are the long parts. The
+       slow code of every Verilator build is compiled at -O0 and the fast
+       code at -O1, and the top builds clear MAKEFLAGS, because Verilator
+       leaves out the -j of ``--build-jobs`` and compiles through the
+       shared job server whenever MAKEFLAGS names one. CI has not been
+       timed on an idle machine with coverage and formal.
    * - ``make coverage-large``
      - Not run.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
@@ -975,15 +972,12 @@ Targets
 
    * - Target
      - State
-   * - ``make ci`` within ten minutes on 8 cores
-     - Missed. ``.ci/run`` on a fresh clone with an empty HOME passed in
-       1,206 s on commit 1423c03, on a machine that also ran a synthesis
-       of the small top. Counted from the start of make, lint passed after
-       119 s, elab after 620 s, mutants after 1,108 s and test after
-       1,205 s. The longest parts are the small-build top level (build and
-       110 tests), the 71 mutant copies and the large-build elaboration.
-       It passed in 584 s on commit 36dce41, before the sequencer,
-       scoreboard, transposes and 33 more mutant rows.
+   * - ``make ci`` within half an hour on 8 cores, with coverage and
+       formal
+     - Missed. ``.ci/run`` passed in 4,136 s on commit 1bbf03b, with the
+       large-build tests on the same machine (Verification above). Before
+       coverage and formal joined, it passed in 1,365 s on commit
+       69ba53a.
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the

@@ -162,9 +162,9 @@ packages.
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | 0.142 ns at commit 69ba53a | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. The run on commit 6ed2abe passed the flow's memory guard and was stopped after about three hours in Yosys, in the ABC mapping of the feeder, without a result. | `make synth` |
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. Five units pass (registers, PE, reduction column, accumulator slice, CORDIC stage). The AXI master fails in clock tree synthesis, and the other units have no result yet (see Layout below). | `make pnr` |
-| Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,182 of 3,220) and 97.9% of branches (1,839 of 1,878), all 151 cover points hit, from the 200 coverage files of `.ci/run` on commit 6d304d0 with the exclusion positions of commit 709aadd | `make coverage` |
+| Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,185 of 3,223) and 97.9% of branches (1,841 of 1,880), all 151 cover points hit, commit 1bbf03b | `make coverage` in `.ci/run` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
-| `.ci/run` on a fresh clone, 8 cores | 10 minutes | missed, 1,206 s at commit 1423c03 (lint 119 s, elab 620 s, mutants 1,108 s, test 1,205 s), with a synthesis run on the same machine | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes | missed, passed in 4,136 s at commit 1bbf03b (lint 366 s, formal 535 s, elab 1,803 s, test 3,964 s, coverage 3,980 s, mutants 4,135 s), with `make test-top-large` running on the same machine | `.ci/run` |
 
 The utilization figures are ACTIVE divided by CYCLES from the block's
 counters. `make synth` and `make perf` run outside CI. The large build
