@@ -251,14 +251,32 @@ Limits of what is built
 Failing tests
 -------------
 
-No test of ``top_small.list`` is listed in ``dv/tests/known_failures.txt``.
+The test below fails on the large build and is listed in
+``dv/tests/known_failures.txt``, so ``make test-top-large`` reports it as
+a known failure. No test of ``top_small.list`` is listed.
 ``order_vector_reload``, which failed on commit 6ed2abe because a second
 matmul took the vector lines that the drain of the first had read,
 passes since the drain reuses vector lines only within one matmul
-(commit 3792939). It passed on the small build at commit c76a91d with
-``order_release_post_writers``, ``err_release_load`` and
-``abort_release_load``. The results of the large build are under
-Verification.
+(commit 3792939).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Expected and actual
+   * - ``dma_load_beside_matmul`` (large build, seed 2352)
+     - A matmul from the scratchpad and a stream of 64 KiB loads into
+       other banks, submitted together, at read latency 0 and 200. Alone
+       the matmul takes 18,796 busy cycles and 18 loads take 18,465
+       (latency 0).
+     - The test's own pass figure is 0.95 of the longer one's rate alone
+       (19,785 cycles). Together they took 30,084 cycles (0.625 of the
+       longer one's rate, 0.613 load beats per cycle), and 31,908 against
+       21,149 at latency 200. The specification gives no figure for loads
+       beside a matmul. The feeder is served ahead of the DMA in every
+       bank, and the large build's feeder reads more banks per cycle, so
+       the DMA waits. The small build passes the same test.
 
 Specification points decided by the model
 -----------------------------------------
@@ -681,32 +699,20 @@ Verification
 
    * - Check
      - State
-   * - Large-build array unit test (``make test-array-large``) and
-       large-build top-level tests (``make test-top-large``)
-     - Run outside CI, because they do not fit its ten-minute aim. Started
-       beside a 46-minute run of ``.ci/run``, ``make test-top
-       TOP_BUILDS=large`` took 18 minutes to build and 18 more to run
-       ``top_large.list`` three tests at a time, with a peak of 6.6 GB
-       (9.9 GB together with ``.ci/run``). The large model simulates a few
-       hundred cycles per second. An earlier run of ``make test-top-large``,
-       on the tree after the control testbench and column reduction
-       changes, passed 74 tests with 16 known failures and no failure. The
-       last full run, on commit c78db7c (concurrent commands, operands in
-       memory, batches and transposes), passed 98 tests and failed 2:
-       ``random_ring_errors`` hit the accumulator's abort release race,
-       fixed since in ``jm_acc`` and passing on the large build at the
-       same seed, and ``abort_every_engine`` does not reach its abort case
-       on the large build (``known_failures.txt``). Commit 1b764d8 was run
-       on the large build only through 21 memory, transpose, error and
-       concurrency tests of ``top_large.list``, and the three RTL commits
-       after it (feeder walker offset, sequencer tile queue, accumulator
-       abort wait) not at all beyond ``random_ring_errors`` and
-       ``abort_idle``. The NumPy, SoftFloat and conversion checks of the
-       earlier run passed (141 GEMMs, 1,366,491 block roundings). The large PE column is a Verilator
-       hierarchical block through ``jm_pe_col_large``, a wrapper without
-       parameters, because Verilator rebuilds a parameterized hierarchical
-       block inside its parent. CI runs the top-level tests and the array
-       test on the small build.
+   * - Large-build top-level tests (``make test-top-large``)
+     - Run outside CI. On commit 1bbf03b, beside a run of ``.ci/run``,
+       the large top built in about 12 minutes and 113 of the 114 tests
+       of ``top_large.list`` ended within 87 minutes: 112 passed, among
+       them every memory-operand, batch, transpose, staging, concurrency,
+       error, abort, early-release and rate test, and
+       ``dma_load_beside_matmul`` failed (Failing tests). ``mm_dr7_u8_mem``
+       (K = 65,536 with operands in memory) had run for 60 minutes
+       without a result when the run was stopped, so it has no result on
+       this commit. The large model simulates a few hundred cycles per
+       second. The large PE column is a Verilator hierarchical block
+       through ``jm_pe_col_large``, a wrapper without parameters, because
+       Verilator rebuilds a parameterized hierarchical block inside its
+       parent. ``make test-array-large`` was not run on this commit.
    * - ``make formal``
      - Part of CI. It runs every SymbiYosys task of the scoreboard, the
        command processor, the scratchpad arbiter and the DMA, each with a
@@ -756,11 +762,10 @@ Verification
        stimulus and checks are not yet shown to pass on a working design.
    * - Post-process command on the large build
      - Run at the top level only by ``make test-top-large`` outside CI,
-       whose conversion, post-process and softmax tests passed in the full
-       run of commit c78db7c, before the held vector lines and the drain's
-       column-bounded vector reads. ``make test-vpu`` runs the large
-       post-processor with both. CI runs the top-level tests on the small
-       build.
+       whose conversion, post-process, softmax and rate tests passed on
+       commit 1bbf03b, with the held vector lines and the drain's
+       column-bounded vector reads. CI runs the top-level tests on the
+       small build.
    * - ``make coverage`` on the whole of ``make test``
      - Part of CI. ``.ci/run`` on commit 1bbf03b merged the 200 coverage
        files of ``make test`` and passed with 3,185 of 3,223 lines (98.8%)
@@ -932,13 +937,6 @@ Verification
        caught. Completion is not visible at the ports, so C and the
        channel vectors, held through the drain, are checked by results
        only.
-   * - New release and rate tests on the large build
-     - ``order_release_a``, ``order_release_b``, ``order_release_held``,
-       ``mm_drain_rate``, ``pp_rate_scale_bias`` and
-       ``axi_outstanding_peak`` were run on the small build only. The
-       large top has not been built with them, so their large-build
-       entries in ``top_large.list`` and ``known_failures.txt`` have not
-       run.
    * - ``dma_load_stream_rate`` at latency 0
      - One load at a time gave 0.937 to 0.940 beats per cycle there,
        close to the bound of 0.95, so the run at latency 200 (0.541 with
@@ -951,25 +949,6 @@ Verification
        one's rate is the test's own. ``dma_load_stream_64k`` on the small
        build compares only the last four of its eight loads with the
        model.
-   * - Large build at commit eedfea9
-     - Only seven runs of the large top were made on this commit:
-       ``abort_every_engine`` (seeds 1318 and 2318, which now reach the
-       abort with every kind of burst outstanding), ``dma_load_stream_64k``,
-       ``dma_store_stream_64k``, ``gemm_fp_rate``, ``random_ring_errors``
-       (seed 2323) and ``cmd_rate_waits``. All passed. The full
-       ``make test-top-large`` has not been run since commit c78db7c.
-   * - ``cmd_rate_waits`` and the post-process tests on the large build
-       with the pipelined record writer and the held vector lines
-     - Not run. The large top was not built with them. ``make test-ctrl``
-       measures the issue rate of the large build with the same command
-       processor, and ``make test-vpu`` runs the large post-processor.
-
-Targets
--------
-
-.. list-table::
-   :header-rows: 1
-
    * - Target
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and

@@ -47,21 +47,23 @@ operands from memory and stores C through its own DMA queue.
 | Command ring with prefetch, decode with field checks, in-order retirement, one record per command | built, tested at the top level (both builds) |
 | Fence, interrupt, semaphore wait and signal (add or memory write) | built, tested at the top level (both builds) |
 | Errors with cancel and halt, CLEAR_ERROR, abort with drain | built, tested at the top level (both builds) |
-| AXI4 master with per-requester IDs, 64 reads and 32 writes outstanding | built, tested at the top level (small build) |
-| DMA loads and stores of one to three dimensions, byte-unaligned, 1 beat per cycle | built, tested at the top level (small build) and in the unit testbench (both builds) |
+| AXI4 master with per-requester IDs, 64 reads and 32 writes outstanding | built, tested at the top level (both builds) |
+| DMA loads and stores of one to three dimensions, byte-unaligned, 1 beat per cycle | built, tested at the top level (both builds) and in the unit testbench (both builds) |
 | Banked scratchpad, XOR bank hash, per-bank arbitration with a wait bound, read-merge-write | built, unit testbench on both builds |
 | INT8, FP8 (E4M3, E5M2, mixed) and FP4 (E2M1) matmul with E8M0 block scales | built, tested at the top level (both builds) |
 | Exact 32-element block sums rounded once to FP32, FP32 accumulation in ascending K | built, tested at the top level against the model, ml-dtypes and SoftFloat |
-| Output conversion to FP32, BF16, E4M3, E5M2, INT8 or raw INT32 with channel scale, bias and overflow mode | built, tested at the top level (small build) |
-| Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax, channel vectors held after the first row | built, tested at the top level (small build) and in the post-processor testbench (both builds) |
+| Output conversion to FP32, BF16, E4M3, E5M2, INT8 or raw INT32 with channel scale, bias and overflow mode | built, tested at the top level (both builds) |
+| Post-process command with row maximum, row sum, exp of x minus a row value, normalize, three-pass softmax, channel vectors held after the first row | built, tested at the top level (both builds) and in the post-processor testbench (both builds) |
 | Special-function unit: exp, tanh, sigmoid, GELU, SiLU, reciprocal, reciprocal square root (CORDIC) | built, unit testbench on both lane counts, accuracy sweep |
-| Region scoreboard (`jm_sb`), with early release of load, store and matmul operand ranges | built with its unit testbench and proofs, beside the command processor, early release tested at the top level (small build) |
-| Concurrent engine commands, pipelined completion records | built, tested at the top level (small build) and in the control testbench (both builds) |
-| Matmul operands A, B and C in memory through a staging region, B panels of up to four N tiles, batches, C stored in 64-row groups through a ring behind the drain | built, tested at the top level (small build), by `make perf` (both builds) and in the sequencer testbench (both builds) |
-| Transposed A (double-buffered transpose buffer) and transposed B (column-wise weight load) for every format | built, tested at the top level (small build) and in the feeder testbench (both builds) |
+| Region scoreboard (`jm_sb`), with early release of load, store and matmul operand ranges | built with its unit testbench and proofs, beside the command processor, early release tested at the top level (both builds) |
+| Concurrent engine commands, pipelined completion records | built, tested at the top level (both builds) and in the control testbench (both builds) |
+| Matmul operands A, B and C in memory through a staging region, B panels of up to four N tiles, batches, C stored in 64-row groups through a ring behind the drain | built, tested at the top level (both builds), by `make perf` (both builds) and in the sequencer testbench (both builds) |
+| Transposed A (double-buffered transpose buffer) and transposed B (column-wise weight load) for every format | built, tested at the top level (both builds) and in the feeder testbench (both builds) |
 
-The large-build top-level tests were last run in full on commit c78db7c
-and only in part since (`doc/known_issues.rst`, Verification).
+`make test-top-large` on commit 1bbf03b passed 112 of the 114 tests of
+`top_large.list`. `dma_load_beside_matmul` misses its rate figure on the
+large build, and `mm_dr7_u8_mem` had no result after 60 minutes
+(`doc/known_issues.rst`, Verification).
 `doc/known_issues.rst` lists every missing feature, every test that fails
 or cannot run, and every missed target.
 
@@ -137,7 +139,8 @@ small-build top-level tests. `make coverage` runs `make test` and then
 `make coverage-report`, which needs the coverage files of a complete
 `make test`. The large build's array test and top-level
 tests run outside CI (`make test-array-large`, `make test-top-large`),
-because their build alone takes longer than CI's ten-minute aim.
+because their build and runs take more than an hour, beyond CI's
+half-hour aim.
 `doc/known_issues.rst` gives the measured times of a CI run and of the
 large-build top-level tests beside it.
 
