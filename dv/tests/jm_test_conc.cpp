@@ -20,11 +20,6 @@ void slow_loads(Tb& tb) {
   tb.axi.cfg.bvalid_rate = 1.0;
 }
 
-std::vector<Cmd> operator+(std::vector<Cmd> left, const std::vector<Cmd>& right) {
-  left.insert(left.end(), right.begin(), right.end());
-  return left;
-}
-
 // a load of fresh data over the range an earlier load of the plan filled
 Cmd reload(MmSpace& space, const Cmd& load) {
   uint32_t bytes = uint32_t(cmd_field(load, 4, 4));

@@ -9,27 +9,6 @@ namespace jm {
 
 namespace {
 
-std::vector<Cmd> operator+(std::vector<Cmd> left, const std::vector<Cmd>& right) {
-  left.insert(left.end(), right.begin(), right.end());
-  return left;
-}
-
-void quick_memory(Tb& tb) {
-  tb.axi.cfg = AxiMemCfg{};
-  tb.axi.cfg.max_latency = 4;
-}
-
-// read data late and in a trickle, write path at full speed
-void trickle_reads(Tb& tb) {
-  tb.axi.cfg.min_latency = 150;
-  tb.axi.cfg.max_latency = 200;
-  tb.axi.cfg.arready_rate = 1.0;
-  tb.axi.cfg.rvalid_rate = 0.3;
-  tb.axi.cfg.awready_rate = 1.0;
-  tb.axi.cfg.wready_rate = 1.0;
-  tb.axi.cfg.bvalid_rate = 1.0;
-}
-
 uint32_t fp32_between(Tb& tb, uint32_t low_exponent, uint32_t high_exponent, bool negative) {
   return uint32_t(negative) << 31 | tb.random(low_exponent, high_exponent) << 23 | tb.random(0, 0x7FFFFF);
 }
@@ -75,7 +54,7 @@ uint8_t model_status(const Tb& tb, uint32_t slot) {
 // until well after the second one's first drain. The second C must use the new vectors.
 JM_TEST(order_vector_reload) {
   start_engine(tb, 8);
-  quick_memory(tb);
+  fast_memory(tb);
   MmSpace space(tb);
   uint32_t r = tb.cfg.rows;
   uint32_t c = tb.cfg.cols;
@@ -221,7 +200,7 @@ JM_TEST(order_release_post_writers) {
     int post_operand = 1 - (round & 1);
     bool c_mem = round >= 2;
     space.rewind();
-    quick_memory(tb);
+    fast_memory(tb);
     MmPlan plan = space.plan(mm_shape(c_mem ? kMmCMem : 0, kFmtInt8, kFmtInt8, 600, c / 4, 12 * r));
     const MatmulArgs& args = plan.args;
     std::vector<Cmd> setup = plan.loads;
@@ -340,7 +319,7 @@ JM_TEST(err_release_load) {
   uint32_t c = tb.cfg.cols;
   for (int round = 0; round < 3; round++) {
     space.rewind();
-    quick_memory(tb);
+    fast_memory(tb);
     uint8_t flags = round == 2 ? kMmCMem : 0;
     MmPlan plan = space.plan(mm_shape(flags, kFmtInt8, kFmtInt8, 512 + 256, c, 4 * r));
     mm_run(tb, plan.loads, plan.work);
@@ -364,7 +343,7 @@ JM_TEST(err_release_load) {
     }
     tb.add_error(error_low, error_high, id, resp);
 
-    trickle_reads(tb);
+    slow_reads(tb);
     uint32_t matmul_slot = tb.model.tail();
     uint64_t record = tb.model.cq_base() + 8ull * matmul_slot;
     tb.axi.watches.clear();
@@ -396,7 +375,7 @@ JM_TEST(err_release_load) {
     }
 
     clear_error(tb);
-    quick_memory(tb);
+    fast_memory(tb);
     tb.axi.errors.clear();
     tb.model.errors.clear();
     std::vector<Cmd> again = {cmd_matmul(space.tag++, plan.args), load_fresh(space, plan.loads[operand])};
@@ -418,12 +397,12 @@ JM_TEST(abort_release_load) {
   uint32_t c = tb.cfg.cols;
   for (int round = 0; round < 4; round++) {
     space.rewind();
-    quick_memory(tb);
+    fast_memory(tb);
     int operand = round & 1;
     MmPlan plan = space.plan(mm_shape(0, kFmtInt8, kFmtInt8, 512 + 256, c, 4 * r));
     mm_run(tb, plan.loads, plan.work);
 
-    trickle_reads(tb);
+    slow_reads(tb);
     Cmd load = load_fresh(space, plan.loads[operand]);
     uint64_t source = cmd_field(load, 8, 8);
     uint64_t bytes = cmd_field(load, 4, 4);
@@ -459,7 +438,7 @@ JM_TEST(abort_release_load) {
     tb.compare_with_model();
     tb.write_reg(reg::kIntStatus, 0x3FF);
 
-    quick_memory(tb);
+    fast_memory(tb);
     std::vector<Cmd> again = {load_fresh(space, plan.loads[operand]), cmd_matmul(space.tag++, plan.args)};
     mm_run(tb, again + std::vector<Cmd>{store_of(space, uint32_t(plan.args.c_addr), uint32_t(plan.c_bytes))},
            plan.work);

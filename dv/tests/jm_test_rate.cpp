@@ -166,11 +166,6 @@ std::vector<Cmd> store_regions(MmSpace& space, uint32_t base, uint32_t regions) 
   return ring;
 }
 
-std::vector<Cmd> operator+(std::vector<Cmd> left, const std::vector<Cmd>& right) {
-  left.insert(left.end(), right.begin(), right.end());
-  return left;
-}
-
 void check_rate(Tb& tb, const std::string& what, double rate, double bound) {
   tb.check(rate >= 0.95 * bound, what + " " + ratio(rate) + " beats per cycle, pass figure " +
                                      ratio(0.95 * bound) + " (0.95 of the bound " + ratio(bound) + ")");

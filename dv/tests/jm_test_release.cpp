@@ -8,27 +8,6 @@ namespace jm {
 
 namespace {
 
-std::vector<Cmd> operator+(std::vector<Cmd> left, const std::vector<Cmd>& right) {
-  left.insert(left.end(), right.begin(), right.end());
-  return left;
-}
-
-// read data late and in a trickle, write path at full speed
-void slow_reads(Tb& tb) {
-  tb.axi.cfg.min_latency = 150;
-  tb.axi.cfg.max_latency = 200;
-  tb.axi.cfg.arready_rate = 1.0;
-  tb.axi.cfg.rvalid_rate = 0.3;
-  tb.axi.cfg.awready_rate = 1.0;
-  tb.axi.cfg.wready_rate = 1.0;
-  tb.axi.cfg.bvalid_rate = 1.0;
-}
-
-void fast_memory(Tb& tb) {
-  tb.axi.cfg = AxiMemCfg{};
-  tb.axi.cfg.max_latency = 4;
-}
-
 // rows of one INT8 matmul in the tile order of the specification, K of at most 8 passes
 struct MatmulRows {
   uint64_t total = 0;

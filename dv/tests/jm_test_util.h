@@ -20,6 +20,27 @@ inline void start_engine(Tb& tb, uint32_t log2_slots = 6, uint64_t ring = kRingB
   tb.enable();
 }
 
+inline std::vector<Cmd> operator+(std::vector<Cmd> left, const std::vector<Cmd>& right) {
+  left.insert(left.end(), right.begin(), right.end());
+  return left;
+}
+
+// read data late and in a trickle, write path at full speed
+inline void slow_reads(Tb& tb) {
+  tb.axi.cfg.min_latency = 150;
+  tb.axi.cfg.max_latency = 200;
+  tb.axi.cfg.arready_rate = 1.0;
+  tb.axi.cfg.rvalid_rate = 0.3;
+  tb.axi.cfg.awready_rate = 1.0;
+  tb.axi.cfg.wready_rate = 1.0;
+  tb.axi.cfg.bvalid_rate = 1.0;
+}
+
+inline void fast_memory(Tb& tb) {
+  tb.axi.cfg = AxiMemCfg{};
+  tb.axi.cfg.max_latency = 4;
+}
+
 // bound for a ring whose work is about this many array rows or memory beats
 inline uint64_t budget(uint64_t work) { return 20000 + 40 * work; }
 
