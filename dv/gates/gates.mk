@@ -1,23 +1,51 @@
-# gate-level simulation of the synthesized small top, outside CI
+# gate-level checks of the synthesized small build, outside CI
 
 IVERILOG ?= iverilog
 VVP ?= vvp
+SLANG ?= slang
 GATES_DIR := $(BUILD_DIR)/gates
 GATES_NETLIST_DIR ?= $(SYN_DIR)
+GATES_UNIT_DIR ?= $(SYN_DIR)
 GATES_TIMEOUT ?= 21600
-GATES_TB := dv/gates/jm_gates_tb.sv
+GATES_X_TIMEOUT ?= 3600
+GATES_LOCK ?=
+GATES_TOP_TEST ?= gemm_s8_s8
 GATES_MODELS := dv/models/fakeram7_256x256.sv dv/models/fakeregfile_128x64.sv
-GATES_NETLISTS = $(addprefix $(GATES_NETLIST_DIR)/,top_small.v \
-	$(addsuffix .v,$(call syn_block_units,top_small)))
 GATES_CELL_LIBS := $(filter-out %fakeram7_256x256.lib %fakeregfile_128x64.lib,$(SYN_LIBERTY))
+GATES_RTL = $(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f $(SYN_EXTRA_F))
 
-.PHONY: gates gates-rtl gates-netlists
+# units that syn/synth.mk does not synthesize, through the same flow
+GATES_SYN_UNITS := $(filter-out $(SYN_UNITS),reset_sync regs axi_mst spad pe_array_small \
+	colred_small acc_small colred_col_small_upper)
+syn_design_reset_sync ?= jm_reset_sync
+syn_design_regs ?= jm_regs
+syn_params_regs ?= BUILD jm_pkg::JM_BUILD_SMALL
+syn_design_axi_mst ?= jm_axi_mst
+syn_params_axi_mst ?= BUILD jm_pkg::JM_BUILD_SMALL
+syn_design_spad ?= jm_spad
+syn_params_spad ?= BUILD jm_pkg::JM_BUILD_SMALL
+syn_design_pe_array_small ?= jm_pe_array
+syn_params_pe_array_small ?= BUILD jm_pkg::JM_BUILD_SMALL
+syn_blocks_pe_array_small ?= pe:jm_pe
+syn_design_colred_small ?= jm_colred
+syn_params_colred_small ?= BUILD jm_pkg::JM_BUILD_SMALL
+syn_blocks_colred_small ?= colred_col_small:jm_colred_col
+syn_design_acc_small ?= jm_acc
+syn_params_acc_small ?= BUILD jm_pkg::JM_BUILD_SMALL
+syn_blocks_acc_small ?= acc_slice_small:jm_acc_slice
+# the upper half of the small reduction columns (COL 8 to 15) is not folded, so it differs
+# from the column 0 netlist that the tops are timed with
+syn_design_colred_col_small_upper ?= jm_colred_col
+syn_params_colred_col_small_upper ?= BUILD jm_pkg::JM_BUILD_SMALL COL 8
 
-# the netlists come from make synth and are never rebuilt here, so a copied set is used as is
-gates-netlists:
-	@for file in $(GATES_NETLISTS); do \
-	  [ -s $$file ] || { echo "gates: missing netlist $$file (make synth)"; exit 1; }; \
-	done
+.PHONY: gates gates-top gates-x gates-synth
+
+gates-synth: $(foreach unit,$(GATES_SYN_UNITS),$(SYN_DIR)/$(unit).v)
+
+$(foreach unit,$(GATES_SYN_UNITS),$(SYN_DIR)/$(unit).v): $(SYN_DIR)/%.v: $(SYN_SOURCES)
+	$(syn_netlist_rule)
+
+gates: gates-x gates-top
 
 # simulation models of the standard cells from their Liberty functions
 $(GATES_DIR)/asap7_cells.v: $(GATES_CELL_LIBS)
@@ -26,26 +54,104 @@ $(GATES_DIR)/asap7_cells.v: $(GATES_CELL_LIBS)
 	  > $(GATES_DIR)/cells.log 2>&1 || { tail -20 $(GATES_DIR)/cells.log; exit 1; }
 	@mv $@.tmp $@
 
-$(GATES_DIR)/jm_gates.vvp: $(GATES_DIR)/asap7_cells.v $(GATES_TB) $(GATES_MODELS) gates-netlists
-	@echo "gates: compile"
-	@$(IVERILOG) -g2012 -s jm_gates_tb -o $@ $(GATES_DIR)/asap7_cells.v $(GATES_NETLISTS) \
-	  $(GATES_MODELS) $(GATES_TB) \
-	  > $(GATES_DIR)/compile.log 2>&1 || { tail -20 $(GATES_DIR)/compile.log; exit 1; }
+# the netlists come from make synth and make gates-synth and are never rebuilt here
+gates_need = @for file in $(1); do \
+	  [ -s $$file ] || { echo "gates: missing netlist $$file (make synth gates-synth)"; exit 1; }; \
+	done
 
-gates: $(GATES_DIR)/jm_gates.vvp
-	@echo "gates: run"
-	@timeout $(GATES_TIMEOUT) $(VVP) -n $< > $(GATES_DIR)/run.log 2>&1; \
-	  code=$$?; tail -5 $(GATES_DIR)/run.log; \
-	  [ $$code -eq 0 ] || { echo "gates: vvp exit code $$code"; exit 1; }; \
-	  grep -q '^PASS gates_gemm_s8' $(GATES_DIR)/run.log || { echo "gates: no PASS line"; exit 1; }
+# every unit of the small top and every block, from X through reset, inputs idle
+GATES_X_UNITS := reset_sync regs cmd_small sb axi_mst dma_small spad seq_small feed_small \
+	pe_array_small colred_small acc_small vpu_small pe colred_col_small colred_col_small_upper \
+	acc_slice_small sfu_lane fp32_add cordic_stage
+GATES_X_DIR := $(GATES_DIR)/x
+gates_x_flags_reset_sync := --reset rst_n_in --control '^rst_n_out$$'
 
-# the same testbench on the RTL, which shows that its stimulus and checks are sound
-$(GATES_DIR)/rtl/jm_gates_tb: $(GATES_TB) $(shell python3 syn/flist.py rtl/jm_mxu.f) $(GATES_MODELS)
-	@mkdir -p $(GATES_DIR)/rtl
-	@$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -fno-dfg -DJM_GATES_RTL \
-	  -f $(RTL_F) -f $(MODELS_F) $(GATES_TB) --top-module jm_gates_tb --Mdir $(GATES_DIR)/rtl \
-	  -o jm_gates_tb > $(GATES_DIR)/rtl/build.log 2>&1 || { tail -20 $(GATES_DIR)/rtl/build.log; exit 1; }
+gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call syn_block_units,$(1)) \
+	$(if $(filter colred_small,$(1)),colred_col_small_upper)))
 
-gates-rtl: $(GATES_DIR)/rtl/jm_gates_tb
-	@$< > $(GATES_DIR)/rtl/run.log 2>&1; tail -3 $(GATES_DIR)/rtl/run.log
-	@grep -q '^PASS gates_gemm_s8' $(GATES_DIR)/rtl/run.log
+.PHONY: gates-force
+gates-force:
+
+.PRECIOUS: $(GATES_DIR)/%/netlists $(GATES_DIR)/%/netlist.v $(GATES_X_DIR)/%/jm_x_tb.v
+
+# the list of netlists with their checksums changes only when a netlist does
+$(GATES_DIR)/%/netlists: gates-force
+	$(call gates_need,$(gates_netlists_$*))
+	@mkdir -p $(dir $@)
+	@md5sum $(gates_netlists_$*) > $@.tmp
+	@cmp -s $@.tmp $@ && rm $@.tmp || mv $@.tmp $@
+
+# the reduction columns of the upper half get their own module
+$(GATES_DIR)/%/netlist.v: $(GATES_DIR)/%/netlists dv/gates/columns.py
+	@python3 dv/gates/columns.py --output $@ \
+	  $(if $(filter %colred_col_small_upper.v,$(gates_netlists_$*)),--upper $(filter %colred_col_small_upper.v,$(gates_netlists_$*))) \
+	  $(filter-out %colred_col_small_upper.v,$(gates_netlists_$*))
+
+$(foreach unit,$(GATES_X_UNITS),$(eval gates_netlists_x/$(unit) = $$(call gates_x_netlists,$(unit))))
+
+$(GATES_X_DIR)/%/jm_x_tb.v: dv/gates/x_tb.py $(GATES_X_DIR)/%/netlists
+	@python3 dv/gates/x_tb.py --module $(syn_design_$*) --params "$(syn_params_$*)" \
+	  --netlist $(GATES_UNIT_DIR)/$*.v --name $* --slang $(SLANG) $(gates_x_flags_$*) \
+	  --output $@ $(GATES_RTL)
+
+# a result line is written whatever happens, so that gates-x finds one for every unit
+$(GATES_X_DIR)/%/result: $(GATES_DIR)/asap7_cells.v $(GATES_MODELS) $(GATES_X_DIR)/%/jm_x_tb.v \
+		$(GATES_X_DIR)/%/netlist.v
+	@rm -f $@
+	@echo "gates-x $*: compile"
+	@/usr/bin/time -v -o $(dir $@)compile.time timeout $(GATES_X_TIMEOUT) $(IVERILOG) -g2012 \
+	  -s jm_x_tb -o $(dir $@)sim.vvp $(GATES_DIR)/asap7_cells.v $(dir $@)netlist.v $(GATES_MODELS) \
+	  $(dir $@)jm_x_tb.v > $(dir $@)compile.log 2>&1 || \
+	  { echo "FAIL gates_x $* compile, exit code $$?" > $@; tail -5 $(dir $@)compile.log; }
+	@[ -e $@ ] || { echo "gates-x $*: run"; \
+	  /usr/bin/time -v -o $(dir $@)run.time timeout $(GATES_X_TIMEOUT) $(VVP) -n $(dir $@)sim.vvp \
+	    > $(dir $@)run.log 2>&1; code=$$?; \
+	  line=$$(grep -E '^(PASS|FAIL) gates_x' $(dir $@)run.log | tail -1); \
+	  if [ $$code -ne 0 ]; then echo "FAIL gates_x $* exit code $$code" > $@; \
+	  elif [ -z "$$line" ]; then echo "FAIL gates_x $* no result line" > $@; \
+	  else echo "$$line" > $@; fi; }
+	@cat $@
+
+# Icarus takes about 13 kB per cell to compile, so only GATES_X_JOBS units compile at once
+GATES_X_JOBS ?= 2
+
+gates-x:
+	@$(MAKE) --no-print-directory JOBS=$(GATES_X_JOBS) gates-x-results
+
+.PHONY: gates-x-results
+gates-x-results: $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(unit)/result)
+	@for unit in $(GATES_X_UNITS); do cat $(GATES_X_DIR)/$$unit/result; done
+	@! grep -L '^PASS ' $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(unit)/result) | grep -q .
+
+# one top-level test on the small top netlist, under the harness of the top-level tests
+GATES_TOP_DIR := $(GATES_DIR)/top
+GATES_TOP_JOBS ?= 4
+gates_netlists_top = $(addprefix $(GATES_NETLIST_DIR)/,top_small.v \
+	$(addsuffix .v,$(call syn_block_units,top_small))) $(GATES_UNIT_DIR)/colred_col_small_upper.v
+
+# Verilator runs alone first, so that its own peak memory is measured apart from the C++ compile
+$(GATES_TOP_DIR)/jm_top_tb: $(GATES_DIR)/asap7_cells.v $(GATES_MODELS) $(GATES_TOP_DIR)/netlist.v \
+		$(TOP_HARNESS_DEPS)
+	@echo "gates-top: verilate"
+	@rm -rf $(GATES_TOP_DIR)/obj
+	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_TOP_DIR)/verilate.time \
+	  $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -fno-dfg --x-assign unique \
+	  --x-initial unique -CFLAGS -std=c++17 --output-split 20000 $(VERILATOR_OPT_FLAGS) \
+	  --top-module $(TOP) $(GATES_DIR)/asap7_cells.v $(GATES_TOP_DIR)/netlist.v $(GATES_MODELS) \
+	  --Mdir $(GATES_TOP_DIR)/obj -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_small) \
+	  $(TOP_HARNESS_SRCS) > $(GATES_TOP_DIR)/verilate.log 2>&1 || \
+	  { tail -20 $(GATES_TOP_DIR)/verilate.log; exit 1; }
+	@echo "gates-top: compile"
+	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_TOP_DIR)/compile.time \
+	  env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_TOP_DIR)/obj -f Vjm_mxu_top.mk \
+	  > $(GATES_TOP_DIR)/compile.log 2>&1 || { tail -20 $(GATES_TOP_DIR)/compile.log; exit 1; }
+	@cp $(GATES_TOP_DIR)/obj/jm_top_tb $@
+
+# run_top.sh writes a result line for a crash or a time-out too
+gates-top: $(GATES_TOP_DIR)/jm_top_tb
+	@mkdir -p $(GATES_TOP_DIR)/dumps
+	@rm -f $(GATES_TOP_DIR)/results/$(GATES_TOP_TEST).txt
+	@JM_TEST_TIMEOUT=$(GATES_TIMEOUT) /usr/bin/time -v -o $(GATES_TOP_DIR)/run.time \
+	  $(TOP_RUN) test small $(GATES_TOP_DIR) $(TOP_KNOWN) $(GATES_TOP_TEST) \
+	  $(call top_seed,small,$(GATES_TOP_TEST))
+	@grep -q '^PASS ' $(GATES_TOP_DIR)/results/$(GATES_TOP_TEST).txt
