@@ -66,8 +66,9 @@ GATES_X_UNITS := reset_sync regs cmd_small sb axi_mst dma_small spad seq_small f
 GATES_X_DIR := $(GATES_DIR)/x
 gates_x_flags_reset_sync := --reset rst_n_in --control '^rst_n_out$$'
 
-gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call syn_block_units,$(1)) \
-	$(if $(filter colred_small,$(1)),colred_col_small_upper)))
+gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call syn_block_units,$(1)))) \
+	$(gates_upper_x/$(1))
+gates_upper_x/colred_small = $(GATES_UNIT_DIR)/colred_col_small_upper.v
 
 .PHONY: gates-force
 gates-force:
@@ -83,9 +84,8 @@ $(GATES_DIR)/%/netlists: gates-force
 
 # the reduction columns of the upper half get their own module
 $(GATES_DIR)/%/netlist.v: $(GATES_DIR)/%/netlists dv/gates/columns.py
-	@python3 dv/gates/columns.py --output $@ \
-	  $(if $(filter %colred_col_small_upper.v,$(gates_netlists_$*)),--upper $(filter %colred_col_small_upper.v,$(gates_netlists_$*))) \
-	  $(filter-out %colred_col_small_upper.v,$(gates_netlists_$*))
+	@python3 dv/gates/columns.py --output $@ $(addprefix --upper ,$(gates_upper_$*)) \
+	  $(filter-out $(gates_upper_$*),$(gates_netlists_$*))
 
 $(foreach unit,$(GATES_X_UNITS),$(eval gates_netlists_x/$(unit) = $$(call gates_x_netlists,$(unit))))
 
@@ -127,7 +127,8 @@ gates-x-results: $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(unit)/result)
 GATES_TOP_DIR := $(GATES_DIR)/top
 GATES_TOP_JOBS ?= 4
 gates_netlists_top = $(addprefix $(GATES_NETLIST_DIR)/,top_small.v \
-	$(addsuffix .v,$(call syn_block_units,top_small))) $(GATES_UNIT_DIR)/colred_col_small_upper.v
+	$(addsuffix .v,$(call syn_block_units,top_small))) $(gates_upper_top)
+gates_upper_top = $(GATES_UNIT_DIR)/colred_col_small_upper.v
 
 # Verilator runs alone first, so that its own peak memory is measured apart from the C++ compile
 $(GATES_TOP_DIR)/jm_top_tb: $(GATES_DIR)/asap7_cells.v $(GATES_MODELS) $(GATES_TOP_DIR)/netlist.v \

@@ -155,8 +155,10 @@ def main():
             lines.append(f"  reg [{width - 1}:0] {name} = '0;")
         elif direction == "output":
             lines.append(f"  wire [{width - 1}:0] {name};")
+            # a payload is qualified by a valid port of its own, so only its valid is checked
+            payload = f"{name}_valid" in gates
             for path, lsb, bits, leaf in types.leaves(port["type"], name, name, 0):
-                if control.search(leaf):
+                if control.search(leaf) and not (payload and path != name):
                     controls.append((path, name, lsb, bits))
     if not controls:
         sys.exit(f"x_tb: {args.module} has no control output")
