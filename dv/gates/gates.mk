@@ -130,15 +130,32 @@ gates_netlists_top = $(addprefix $(GATES_NETLIST_DIR)/,top_small.v \
 	$(addsuffix .v,$(call syn_block_units,top_small))) $(gates_upper_top)
 gates_upper_top = $(GATES_UNIT_DIR)/colred_col_small_upper.v
 
+# Verilator takes about twice the time and memory when it inlines every cell itself, so the
+# cells are flattened into each module by Yosys first, GATES_FLATTEN_JOBS modules at a time
+GATES_FLATTEN_JOBS ?= 3
+
+$(GATES_TOP_DIR)/flat.v: $(GATES_TOP_DIR)/netlist.v $(GATES_DIR)/asap7_cells.v dv/gates/split.py \
+		dv/gates/flatten.tcl
+	@echo "gates-top: flatten"
+	@rm -rf $(GATES_TOP_DIR)/split
+	@python3 dv/gates/split.py --dir $(GATES_TOP_DIR)/split $<
+	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_TOP_DIR)/flatten.time \
+	  xargs -P $(GATES_FLATTEN_JOBS) -I @ env TMPDIR=/tmp GATES_MODULE=$(GATES_TOP_DIR)/split/@ \
+	  GATES_STUBS=$(GATES_TOP_DIR)/split/stubs.v GATES_CELLS=$(GATES_DIR)/asap7_cells.v \
+	  yosys -q -l $(GATES_TOP_DIR)/split/@.log -c dv/gates/flatten.tcl \
+	  < $(GATES_TOP_DIR)/split/modules.txt > $(GATES_TOP_DIR)/flatten.log 2>&1 || \
+	  { tail -20 $(GATES_TOP_DIR)/flatten.log; exit 1; }
+	@sed 's|$$|.flat.v|; s|^|$(GATES_TOP_DIR)/split/|' $(GATES_TOP_DIR)/split/modules.txt | xargs cat > $@.tmp
+	@mv $@.tmp $@
+
 # Verilator runs alone first, so that its own peak memory is measured apart from the C++ compile
-$(GATES_TOP_DIR)/jm_top_tb: $(GATES_DIR)/asap7_cells.v $(GATES_MODELS) $(GATES_TOP_DIR)/netlist.v \
-		$(TOP_HARNESS_DEPS)
+$(GATES_TOP_DIR)/jm_top_tb: $(GATES_TOP_DIR)/flat.v $(GATES_MODELS) $(TOP_HARNESS_DEPS)
 	@echo "gates-top: verilate"
 	@rm -rf $(GATES_TOP_DIR)/obj
 	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_TOP_DIR)/verilate.time \
 	  $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -fno-dfg --x-assign unique \
 	  --x-initial unique -CFLAGS -std=c++17 --output-split 20000 $(VERILATOR_OPT_FLAGS) \
-	  --top-module $(TOP) $(GATES_DIR)/asap7_cells.v $(GATES_TOP_DIR)/netlist.v $(GATES_MODELS) \
+	  --top-module $(TOP) $(GATES_TOP_DIR)/flat.v $(GATES_MODELS) \
 	  --Mdir $(GATES_TOP_DIR)/obj -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_small) \
 	  $(TOP_HARNESS_SRCS) > $(GATES_TOP_DIR)/verilate.log 2>&1 || \
 	  { tail -20 $(GATES_TOP_DIR)/verilate.log; exit 1; }
