@@ -154,7 +154,7 @@ $(GATES_TOP_DIR)/jm_top_tb: $(GATES_TOP_DIR)/flat.v $(GATES_MODELS) $(TOP_HARNES
 	@rm -rf $(GATES_TOP_DIR)/obj
 	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_TOP_DIR)/verilate.time \
 	  $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -fno-dfg --x-assign unique \
-	  --x-initial unique -CFLAGS -std=c++17 --output-split 20000 $(VERILATOR_OPT_FLAGS) \
+	  --x-initial unique -CFLAGS -std=c++17 --output-split 20000 \
 	  --top-module $(TOP) $(GATES_TOP_DIR)/flat.v $(GATES_MODELS) \
 	  --Mdir $(GATES_TOP_DIR)/obj -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_small) \
 	  $(TOP_HARNESS_SRCS) > $(GATES_TOP_DIR)/verilate.log 2>&1 || \
@@ -162,6 +162,7 @@ $(GATES_TOP_DIR)/jm_top_tb: $(GATES_TOP_DIR)/flat.v $(GATES_MODELS) $(TOP_HARNES
 	@echo "gates-top: compile"
 	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_TOP_DIR)/compile.time \
 	  env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_TOP_DIR)/obj -f Vjm_mxu_top.mk \
+	  OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
 	  > $(GATES_TOP_DIR)/compile.log 2>&1 || { tail -20 $(GATES_TOP_DIR)/compile.log; exit 1; }
 	@cp $(GATES_TOP_DIR)/obj/jm_top_tb $@
 
