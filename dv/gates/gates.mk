@@ -99,11 +99,12 @@ $(GATES_X_DIR)/%/result: $(GATES_DIR)/asap7_cells.v $(GATES_MODELS) $(GATES_X_DI
 		$(GATES_X_DIR)/%/netlist.v
 	@rm -f $@
 	@echo "gates-x $*: compile"
-	@/usr/bin/time -v -o $(dir $@)compile.time timeout $(GATES_X_TIMEOUT) $(IVERILOG) -g2012 \
+	@ulimit -v $$(( $(GATES_X_MEMORY) * 1048576 )); \
+	  /usr/bin/time -v -o $(dir $@)compile.time timeout $(GATES_X_TIMEOUT) $(IVERILOG) -g2012 \
 	  -s jm_x_tb -o $(dir $@)sim.vvp $(GATES_DIR)/asap7_cells.v $(dir $@)netlist.v $(GATES_MODELS) \
 	  $(dir $@)jm_x_tb.v > $(dir $@)compile.log 2>&1 || \
 	  { echo "FAIL gates_x $* compile, exit code $$?" > $@; tail -5 $(dir $@)compile.log; }
-	@[ -e $@ ] || { echo "gates-x $*: run"; \
+	@[ -e $@ ] || { echo "gates-x $*: run"; ulimit -v $$(( $(GATES_X_MEMORY) * 1048576 )); \
 	  /usr/bin/time -v -o $(dir $@)run.time timeout $(GATES_X_TIMEOUT) $(VVP) -n $(dir $@)sim.vvp \
 	    > $(dir $@)run.log 2>&1; code=$$?; \
 	  line=$$(grep -E '^(PASS|FAIL) gates_x' $(dir $@)run.log | tail -1); \
@@ -112,8 +113,10 @@ $(GATES_X_DIR)/%/result: $(GATES_DIR)/asap7_cells.v $(GATES_MODELS) $(GATES_X_DI
 	  else echo "$$line" > $@; fi; }
 	@cat $@
 
-# Icarus takes about 13 kB per cell to compile, so only GATES_X_JOBS units compile at once
+# Icarus takes about 12 kB per cell to compile, so only GATES_X_JOBS units compile at once, each
+# within GATES_X_MEMORY GB of virtual memory. A larger unit fails on the limit unless it is raised.
 GATES_X_JOBS ?= 2
+GATES_X_MEMORY ?= 5
 
 gates-x:
 	@$(MAKE) --no-print-directory JOBS=$(GATES_X_JOBS) gates-x-results
