@@ -73,7 +73,8 @@ gates_upper_x/colred_small = $(GATES_UNIT_DIR)/colred_col_small_upper.v
 .PHONY: gates-force
 gates-force:
 
-.PRECIOUS: $(GATES_DIR)/%/netlists $(GATES_DIR)/%/netlist.v $(GATES_X_DIR)/%/jm_x_tb.v
+.PRECIOUS: $(GATES_DIR)/%/netlists $(GATES_DIR)/%/netlist.v $(GATES_DIR)/%/flat.v \
+	$(GATES_X_DIR)/%/jm_x_tb.v
 
 # the list of netlists with their checksums changes only when a netlist does
 $(GATES_DIR)/%/netlists: gates-force
@@ -127,53 +128,71 @@ gates-x-results: $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(unit)/result)
 	@! grep -L '^PASS ' $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(unit)/result) | grep -q .
 
 # one top-level test on the small top netlist, under the harness of the top-level tests
-GATES_TOP_DIR := $(GATES_DIR)/top
 GATES_TOP_JOBS ?= 4
 gates_netlists_top = $(addprefix $(GATES_NETLIST_DIR)/,top_small.v \
 	$(addsuffix .v,$(call syn_block_units,top_small))) $(gates_upper_top)
 gates_upper_top = $(GATES_UNIT_DIR)/colred_col_small_upper.v
 
+# the same test on the RTL top with some of its units as netlists, for a top netlist that
+# does not fit. The array and the special-function lanes stay RTL by default
+GATES_MIXED_UNITS ?= reset_sync regs axi_mst cmd_small sb seq_small dma_small spad feed_small \
+	colred_small acc_small vpu_small
+gates_netlists_mixed = $(foreach unit,$(GATES_MIXED_UNITS),$(call gates_x_netlists,$(unit)))
+gates_upper_mixed = $(if $(filter colred_small,$(GATES_MIXED_UNITS)),$(gates_upper_x/colred_small))
+
 # Verilator takes about twice the time and memory when it inlines every cell itself, so the
 # cells are flattened into each module by Yosys first, GATES_FLATTEN_JOBS modules at a time
 GATES_FLATTEN_JOBS ?= 3
 
-$(GATES_TOP_DIR)/flat.v: $(GATES_TOP_DIR)/netlist.v $(GATES_DIR)/asap7_cells.v dv/gates/split.py \
+$(GATES_DIR)/%/flat.v: $(GATES_DIR)/%/netlist.v $(GATES_DIR)/asap7_cells.v dv/gates/split.py \
 		dv/gates/flatten.tcl
-	@echo "gates-top: flatten"
-	@rm -rf $(GATES_TOP_DIR)/split
-	@python3 dv/gates/split.py --dir $(GATES_TOP_DIR)/split $<
-	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_TOP_DIR)/flatten.time \
-	  xargs -P $(GATES_FLATTEN_JOBS) -I @ env TMPDIR=/tmp GATES_MODULE=$(GATES_TOP_DIR)/split/@ \
-	  GATES_STUBS=$(GATES_TOP_DIR)/split/stubs.v GATES_CELLS=$(GATES_DIR)/asap7_cells.v \
-	  yosys -q -l $(GATES_TOP_DIR)/split/@.log -c dv/gates/flatten.tcl \
-	  < $(GATES_TOP_DIR)/split/modules.txt > $(GATES_TOP_DIR)/flatten.log 2>&1 || \
-	  { tail -20 $(GATES_TOP_DIR)/flatten.log; exit 1; }
-	@sed 's|$$|.flat.v|; s|^|$(GATES_TOP_DIR)/split/|' $(GATES_TOP_DIR)/split/modules.txt | xargs cat > $@.tmp
+	@echo "gates-$*: flatten"
+	@rm -rf $(GATES_DIR)/$*/split
+	@python3 dv/gates/split.py --dir $(GATES_DIR)/$*/split $<
+	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/flatten.time \
+	  xargs -P $(GATES_FLATTEN_JOBS) -I @ env TMPDIR=/tmp GATES_MODULE=$(GATES_DIR)/$*/split/@ \
+	  GATES_STUBS=$(GATES_DIR)/$*/split/stubs.v GATES_CELLS=$(GATES_DIR)/asap7_cells.v \
+	  yosys -q -l $(GATES_DIR)/$*/split/@.log -c dv/gates/flatten.tcl \
+	  < $(GATES_DIR)/$*/split/modules.txt > $(GATES_DIR)/$*/flatten.log 2>&1 || \
+	  { tail -20 $(GATES_DIR)/$*/flatten.log; exit 1; }
+	@sed 's|$$|.flat.v|; s|^|$(GATES_DIR)/$*/split/|' $(GATES_DIR)/$*/split/modules.txt | xargs cat > $@.tmp
 	@mv $@.tmp $@
 
+# the RTL files of the modules that a netlist defines are left out, one module being one file
+$(GATES_DIR)/mixed/rtl.f: $(GATES_DIR)/mixed/flat.v $(shell python3 syn/flist.py $(RTL_F))
+	@sed -n 's|^module \([A-Za-z_0-9]*\)(.*|/\1.sv|p' $< > $@.exclude
+	@python3 syn/flist.py $(RTL_F) | tr ' ' '\n' | grep -v -F -f $@.exclude > $@
+
+gates_sources_top = $(GATES_DIR)/top/flat.v
+gates_sources_mixed = -f $(GATES_DIR)/mixed/rtl.f $(GATES_DIR)/mixed/flat.v -GBUILD=$(build_value_small) \
+	-Wno-PINNOTFOUND
+
 # Verilator runs alone first, so that its own peak memory is measured apart from the C++ compile
-$(GATES_TOP_DIR)/jm_top_tb: $(GATES_TOP_DIR)/flat.v $(GATES_MODELS) $(TOP_HARNESS_DEPS)
-	@echo "gates-top: verilate"
-	@rm -rf $(GATES_TOP_DIR)/obj
-	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_TOP_DIR)/verilate.time \
+$(GATES_DIR)/top/jm_top_tb: $(GATES_DIR)/top/flat.v
+$(GATES_DIR)/mixed/jm_top_tb: $(GATES_DIR)/mixed/flat.v $(GATES_DIR)/mixed/rtl.f
+$(GATES_DIR)/%/jm_top_tb: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
+	@echo "gates-$*: verilate"
+	@rm -rf $(GATES_DIR)/$*/obj
+	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/verilate.time \
 	  $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -fno-dfg --x-assign unique \
 	  --x-initial unique -CFLAGS -std=c++17 --output-split 20000 \
-	  --top-module $(TOP) $(GATES_TOP_DIR)/flat.v $(GATES_MODELS) \
-	  --Mdir $(GATES_TOP_DIR)/obj -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_small) \
-	  $(TOP_HARNESS_SRCS) > $(GATES_TOP_DIR)/verilate.log 2>&1 || \
-	  { tail -20 $(GATES_TOP_DIR)/verilate.log; exit 1; }
-	@echo "gates-top: compile"
-	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_TOP_DIR)/compile.time \
-	  env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_TOP_DIR)/obj -f Vjm_mxu_top.mk \
+	  --top-module $(TOP) $(gates_sources_$*) $(GATES_MODELS) \
+	  --Mdir $(GATES_DIR)/$*/obj -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_small) \
+	  $(TOP_HARNESS_SRCS) > $(GATES_DIR)/$*/verilate.log 2>&1 || \
+	  { tail -20 $(GATES_DIR)/$*/verilate.log; exit 1; }
+	@echo "gates-$*: compile"
+	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/compile.time \
+	  env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_DIR)/$*/obj -f Vjm_mxu_top.mk \
 	  OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
-	  > $(GATES_TOP_DIR)/compile.log 2>&1 || { tail -20 $(GATES_TOP_DIR)/compile.log; exit 1; }
-	@cp $(GATES_TOP_DIR)/obj/jm_top_tb $@
+	  > $(GATES_DIR)/$*/compile.log 2>&1 || { tail -20 $(GATES_DIR)/$*/compile.log; exit 1; }
+	@cp $(GATES_DIR)/$*/obj/jm_top_tb $@
 
 # run_top.sh writes a result line for a crash or a time-out too
-gates-top: $(GATES_TOP_DIR)/jm_top_tb
-	@mkdir -p $(GATES_TOP_DIR)/dumps
-	@rm -f $(GATES_TOP_DIR)/results/$(GATES_TOP_TEST).txt
-	@JM_TEST_TIMEOUT=$(GATES_TIMEOUT) /usr/bin/time -v -o $(GATES_TOP_DIR)/run.time \
-	  $(TOP_RUN) test small $(GATES_TOP_DIR) $(TOP_KNOWN) $(GATES_TOP_TEST) \
+.PHONY: gates-mixed
+gates-top gates-mixed: gates-%: $(GATES_DIR)/%/jm_top_tb
+	@mkdir -p $(GATES_DIR)/$*/dumps
+	@rm -f $(GATES_DIR)/$*/results/$(GATES_TOP_TEST).txt
+	@JM_TEST_TIMEOUT=$(GATES_TIMEOUT) /usr/bin/time -v -o $(GATES_DIR)/$*/run.time \
+	  $(TOP_RUN) test small $(GATES_DIR)/$* $(TOP_KNOWN) $(GATES_TOP_TEST) \
 	  $(call top_seed,small,$(GATES_TOP_TEST))
-	@grep -q '^PASS ' $(GATES_TOP_DIR)/results/$(GATES_TOP_TEST).txt
+	@grep -q '^PASS ' $(GATES_DIR)/$*/results/$(GATES_TOP_TEST).txt
