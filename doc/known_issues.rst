@@ -746,20 +746,20 @@ Verification
        remaining four (``mm_mem_tiles``, ``dma_load_stream_64k``,
        ``dma_store_stream_64k`` and ``dma_load_beside_matmul``) had no
        result yet, and ``make formal-cmd`` was not run.
-   * - Gate-level simulation of the small top (``make gates``)
-     - Not run. Icarus Verilog took 1,620 s and 2.9 GB to compile the
-       netlist of one special-function lane (228,656 cells) with the
-       cell models of ``make gates``, and 1.1 GB to load it. The small
-       top holds 2,615,237 cells with its block instances, so at the same
-       rate its compile needs about 33 GB, more than the 24 GB of the
-       flow machines. The reset, idle-traffic and INT8 GEMM checks of
-       ``dv/gates/jm_gates_tb.sv`` have therefore not been run on a
-       netlist. A netlist simulation that fits needs a simulator with a
-       smaller footprint per cell or a machine with more memory. The
-       testbench was compiled and run by Icarus Verilog only against a
-       stand-in top with the netlist's ports, and ``make gates-rtl``,
-       which runs it on the RTL, has not been run to a result, so its
-       stimulus and checks are not yet shown to pass on a working design.
+   * - X check of the unit netlists (``make gates-x``)
+     - Run outside CI on the netlists of commit 471e8a8. @XSUMMARY@
+   * - Top-level test on the small top netlist (``make gates-top``)
+     - @TOPSUMMARY@
+   * - Reduction column netlist of the tops
+     - The tops read one netlist of ``jm_colred_col``, synthesized with
+       ``COL = 0``, for all 16 columns of the small build. Columns 8 to
+       15 are the upper halves of folded pairs, without the pair adder
+       and with a valid that the split mode masks, so that netlist does
+       not compute them, and the statement that the other columns differ
+       only in constant bit positions does not hold for them. Their
+       timing has not been checked on a netlist of their own. The
+       gate-level checks give these columns the netlist of
+       ``colred_col_small_upper`` (``COL = 8``) from ``make gates-synth``.
    * - Post-process command on the large build
      - Run at the top level only by ``make test-top-large`` outside CI,
        whose conversion, post-process, softmax and rate tests passed on

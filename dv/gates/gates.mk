@@ -70,18 +70,15 @@ gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call syn
 	$(gates_upper_x/$(1))
 gates_upper_x/colred_small = $(GATES_UNIT_DIR)/colred_col_small_upper.v
 
-.PHONY: gates-force
-gates-force:
-
 .PRECIOUS: $(GATES_DIR)/%/netlists $(GATES_DIR)/%/netlist.v $(GATES_DIR)/%/flat.v \
 	$(GATES_X_DIR)/%/jm_x_tb.v
 
-# the list of netlists with their checksums changes only when a netlist does
-$(GATES_DIR)/%/netlists: gates-force
+# The netlists are named by their absolute paths, which no synthesis rule matches, so that a
+# netlist older than the RTL is simulated as it is and a missing one fails
+$(GATES_DIR)/%/netlists: $$(abspath $$(gates_netlists_$$*))
 	$(call gates_need,$(gates_netlists_$*))
 	@mkdir -p $(dir $@)
-	@md5sum $(gates_netlists_$*) > $@.tmp
-	@cmp -s $@.tmp $@ && rm $@.tmp || mv $@.tmp $@
+	@md5sum $(gates_netlists_$*) > $@
 
 # the reduction columns of the upper half get their own module
 $(GATES_DIR)/%/netlist.v: $(GATES_DIR)/%/netlists dv/gates/columns.py
@@ -95,23 +92,25 @@ $(GATES_X_DIR)/%/jm_x_tb.v: dv/gates/x_tb.py $(GATES_X_DIR)/%/netlists
 	  --netlist $(GATES_UNIT_DIR)/$*.v --name $* --slang $(SLANG) $(gates_x_flags_$*) \
 	  --output $@ $(GATES_RTL)
 
-# a result line is written whatever happens, so that gates-x finds one for every unit
+# A result line is written whatever happens, so that gates-x finds one for every unit. It is
+# moved into place at the end, so an interrupted run leaves none
 $(GATES_X_DIR)/%/result: $(GATES_DIR)/asap7_cells.v $(GATES_MODELS) $(GATES_X_DIR)/%/jm_x_tb.v \
 		$(GATES_X_DIR)/%/netlist.v
-	@rm -f $@
+	@rm -f $@ $@.tmp
 	@echo "gates-x $*: compile"
 	@ulimit -v $$(( $(GATES_X_MEMORY) * 1048576 )); \
 	  /usr/bin/time -v -o $(dir $@)compile.time timeout $(GATES_X_TIMEOUT) $(IVERILOG) -g2012 \
 	  -s jm_x_tb -o $(dir $@)sim.vvp $(GATES_DIR)/asap7_cells.v $(dir $@)netlist.v $(GATES_MODELS) \
 	  $(dir $@)jm_x_tb.v > $(dir $@)compile.log 2>&1 || \
-	  { echo "FAIL gates_x $* compile, exit code $$?" > $@; tail -5 $(dir $@)compile.log; }
-	@[ -e $@ ] || { echo "gates-x $*: run"; ulimit -v $$(( $(GATES_X_MEMORY) * 1048576 )); \
+	  { echo "FAIL gates_x $* compile, exit code $$?" > $@.tmp; tail -5 $(dir $@)compile.log; }
+	@[ -e $@.tmp ] || { echo "gates-x $*: run"; ulimit -v $$(( $(GATES_X_MEMORY) * 1048576 )); \
 	  /usr/bin/time -v -o $(dir $@)run.time timeout $(GATES_X_TIMEOUT) $(VVP) -n $(dir $@)sim.vvp \
 	    > $(dir $@)run.log 2>&1; code=$$?; \
 	  line=$$(grep -E '^(PASS|FAIL) gates_x' $(dir $@)run.log | tail -1); \
-	  if [ $$code -ne 0 ]; then echo "FAIL gates_x $* exit code $$code" > $@; \
-	  elif [ -z "$$line" ]; then echo "FAIL gates_x $* no result line" > $@; \
-	  else echo "$$line" > $@; fi; }
+	  if [ $$code -ne 0 ]; then echo "FAIL gates_x $* exit code $$code" > $@.tmp; \
+	  elif [ -z "$$line" ]; then echo "FAIL gates_x $* no result line" > $@.tmp; \
+	  else echo "$$line" > $@.tmp; fi; }
+	@mv $@.tmp $@
 	@cat $@
 
 # Icarus takes about 12 kB per cell to compile, so only GATES_X_JOBS units compile at once, each
@@ -120,7 +119,7 @@ GATES_X_JOBS ?= 2
 GATES_X_MEMORY ?= 5
 
 gates-x:
-	@$(MAKE) --no-print-directory JOBS=$(GATES_X_JOBS) gates-x-results
+	@$(MAKE) --no-print-directory -j$(GATES_X_JOBS) JOBS=$(GATES_X_JOBS) gates-x-results
 
 .PHONY: gates-x-results
 gates-x-results: $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(unit)/result)
