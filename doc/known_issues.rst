@@ -747,9 +747,38 @@ Verification
        ``dma_store_stream_64k`` and ``dma_load_beside_matmul``) had no
        result yet, and ``make formal-cmd`` was not run.
    * - X check of the unit netlists (``make gates-x``)
-     - Run outside CI on the netlists of commit 471e8a8. @XSUMMARY@
+     - Run outside CI on the netlists of commit 471e8a8. 18 of the 20
+       unit and block netlists passed, among them the command processor,
+       the DMA, the feeder, the scratchpad and the special-function lane
+       (``syn/README.rst``, Gate-level results).
+       ``pe_array_small`` (618,693 cells with its 256 PEs) and
+       ``vpu_small`` (1,117,136 cells with its four special-function
+       lanes) do not fit: Icarus Verilog stopped at the 5 GB limit of the
+       target within a minute. They were not run with a higher limit,
+       because the machine's lock for builds above 5 GB was held by a
+       synthesis of the large top. The check holds every input
+       at 0 after reset, so it covers the reset state and the idle
+       outputs only. The SRAM models start with random contents, not X,
+       and the payload fields of a port that has a valid of its own are
+       not checked.
    * - Top-level test on the small top netlist (``make gates-top``)
-     - @TOPSUMMARY@
+     - Not run. No small top netlist was available: its synthesis in the
+       same tree was stopped to free memory, and its Verilator build,
+       put at about 20 GB, needs the lock for large builds, which was
+       held by a synthesis of the large top. ``make gates-mixed`` ran
+       ``gemm_s8_s8`` (seed 1021) unchanged on the RTL top with seven
+       units as netlists (registers, AXI master, command processor,
+       scoreboard, sequencer, scratchpad and reset synchronizer, 218,838
+       cells), and it passed with 21 GEMMs in 50,085 cycles. It passed
+       again with the reduction columns and the accumulator as netlists
+       too (401,117 cells), the upper-half columns from their own
+       netlist.
+       The feeder, the DMA, the post-processor and the PE array have not
+       been run as netlists in a top-level test, and the default set of
+       ``make gates-mixed`` (every unit but the PE array and the lanes)
+       has not been run. A copy of the scratchpad netlist with one flop
+       of the feeder's activation read data fed from its neighbour's
+       input failed the same run with 320 errors.
    * - Reduction column netlist of the tops
      - The tops read one netlist of ``jm_colred_col``, synthesized with
        ``COL = 0``, for all 16 columns of the small build. Columns 8 to

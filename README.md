@@ -165,6 +165,7 @@ packages.
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | 0.142 ns at commit 69ba53a | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. The run on commit 6ed2abe passed the flow's memory guard and was stopped after about three hours in Yosys, in the ABC mapping of the feeder, without a result. | `make synth` |
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. Five units pass (registers, PE, reduction column, accumulator slice, CORDIC stage). The AXI master fails in clock tree synthesis, and the other units have no result yet (see Layout below). | `make pnr` |
+| Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 18 of the 20 unit and block netlists passed the X check, the PE array and the post-processor with its lanes do not fit in 5 GB (commit 471e8a8, `make gates-x`). `gemm_s8_s8` passed on the RTL top with nine units as netlists (`make gates-mixed`), and the top netlist itself has not been run (`make gates-top`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,185 of 3,223) and 97.9% of branches (1,841 of 1,880), all 151 cover points hit, commit 1bbf03b | `make coverage` in `.ci/run` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes | missed, passed in 4,136 s at commit 1bbf03b (lint 366 s, formal 535 s, elab 1,803 s, test 3,964 s, coverage 3,980 s, mutants 4,135 s), with `make test-top-large` running on the same machine | `.ci/run` |
@@ -172,9 +173,9 @@ packages.
 The utilization figures are ACTIVE divided by CYCLES from the block's
 counters. `make synth` and `make perf` run outside CI. The large build
 has not been timed since commit 36dce41. `make gates`, the gate-level
-simulation of the synthesized small top (`syn/README.rst`), also runs
-outside CI and has not been run on a netlist, because Icarus Verilog
-needs more memory for the small top than the flow machines have.
+checks of the small build (`syn/README.rst`), also runs outside CI. Its
+top-level test has been run only with part of the units as netlists,
+and not every unit netlist has passed its X check.
 `doc/known_issues.rst` gives the details and every miss.
 
 ## Layout
