@@ -121,8 +121,11 @@ GATES_X_MEMORY ?= 5
 gates-x:
 	@$(MAKE) --no-print-directory -j$(GATES_X_JOBS) JOBS=$(GATES_X_JOBS) gates-x-results
 
-.PHONY: gates-x-results
-gates-x-results: $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(unit)/result)
+.PHONY: gates-x-results gates-need-x
+gates-need-x:
+	$(call gates_need,$(foreach unit,$(GATES_X_UNITS),$(call gates_x_netlists,$(unit))))
+
+gates-x-results: gates-need-x $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(unit)/result)
 	@for unit in $(GATES_X_UNITS); do cat $(GATES_X_DIR)/$$unit/result; done
 	@! grep -L '^PASS ' $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(unit)/result) | grep -q .
 
@@ -187,8 +190,11 @@ $(GATES_DIR)/%/jm_top_tb: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
 	@cp $(GATES_DIR)/$*/obj/jm_top_tb $@
 
 # run_top.sh writes a result line for a crash or a time-out too
-.PHONY: gates-mixed
-gates-top gates-mixed: gates-%: $(GATES_DIR)/%/jm_top_tb
+.PHONY: gates-mixed gates-need-top gates-need-mixed
+gates-need-top gates-need-mixed: gates-need-%:
+	$(call gates_need,$(gates_netlists_$*))
+
+gates-top gates-mixed: gates-%: gates-need-% $(GATES_DIR)/%/jm_top_tb
 	@mkdir -p $(GATES_DIR)/$*/dumps
 	@rm -f $(GATES_DIR)/$*/results/$(GATES_TOP_TEST).txt
 	@JM_TEST_TIMEOUT=$(GATES_TIMEOUT) /usr/bin/time -v -o $(GATES_DIR)/$*/run.time \
