@@ -11,6 +11,9 @@ module jm_acc_slice_chk
     input jm_cfg#(BUILD)::acc_upd_t colred_slice_odd_upd,
     input logic drain_slice_rd_en,
     input logic drain_slice_rd_half,
+    input logic [ACC_HALVES-1:0] ram_rd_en,
+    input logic drain_half_q,
+    input logic [63:0] slice_drain_rd_data,
     input logic s0_valid,
     input logic s0_half,
     input logic wr_valid,
@@ -69,6 +72,21 @@ module jm_acc_slice_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_slice_rd_en && s0_valid |-> drain_slice_rd_half != s0_half)
   else $error("drain read and update read of half %0d in one cycle", s0_half);
+
+  // A drain row is captured from the slice while it waits for the output register, so it
+  // must not change before the next read of its half.
+  logic drain_port_read;
+
+  assign drain_port_read = ram_rd_en[drain_half_q];
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      drain_port_read
+  ) && $stable(
+      drain_half_q
+  ) |-> $stable(
+      slice_drain_rd_data
+  ))
+  else $error("drain read data of half %0d changed without a read", drain_half_q);
 
   // every adder of the chain runs in step with the control
   for (genvar col = 0; col < 2; col++) begin : g_col

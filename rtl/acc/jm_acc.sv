@@ -169,7 +169,7 @@ module jm_acc
     end
   end
 
-  // ownership ends once the last row has left the macros
+  // ownership ends once the last row has left the RAM wrappers
   assign release_valid = (capture && rd_last_q) || drain_skip;
   assign release_half  = drain_skip ? drain_head.half : rd_half_q;
 
@@ -216,10 +216,9 @@ module jm_acc
   assign drain_head_ready = drain_start;
 
   // row reads
-  // read data stays on the macro outputs until the next read of the half,
-  // so the macros act as the second row buffer, a read is issued only while
-  // that buffer or the output register is free, and the half stays owned
-  // until its last row has left the macros
+  // The RAM wrappers hold each drain row until the next read of the half and act as the
+  // second row buffer. A read is issued only while that buffer or the output register is
+  // free, and the half stays owned until its last row has left the wrappers.
   assign rd_issue = running_q && !abort_clear && (!held_q || !out_valid_q);
   assign rd_last = (row_q == rows_q - 10'd1);
 

@@ -171,7 +171,8 @@ module jm_acc_slice
 
     jm_ram_1r1w #(
         .WIDTH(WORD_W),
-        .DEPTH(ACC_HALF_ROWS)
+        .DEPTH(ACC_HALF_ROWS),
+        .HOLD (1'b1)
     ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),

@@ -1,6 +1,7 @@
 module jm_ram_1r1w #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 128,
+    parameter  bit          HOLD   = 1'b0,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -31,6 +32,7 @@ module jm_ram_1r1w #(
   logic [BANK_W-1:0] rd_bank;
   logic [BANK_W-1:0] wr_bank;
   logic [BANK_W-1:0] rd_bank_q;
+  logic [WIDTH-1:0] macro_rd_data;
 
   if (MACROS_DEEP > 1) begin : g_banked
     assign rd_bank = rd_addr[ADDR_W-1:MACRO_AW];
@@ -49,7 +51,33 @@ module jm_ram_1r1w #(
     end
   end
 
-  assign rd_data = bank_rd_data[rd_bank_q];
+  assign macro_rd_data = bank_rd_data[rd_bank_q];
+
+  // The macro output is valid only in the cycle after a read. With HOLD the word is
+  // captured in that cycle and shown from the flop until the next read, which keeps the
+  // read latency at one cycle.
+  if (HOLD) begin : g_hold
+    logic rd_valid_q;
+    logic [WIDTH-1:0] rd_hold_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_valid_q <= 1'b0;
+      end else begin
+        rd_valid_q <= rd_en;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_valid_q) begin
+        rd_hold_q <= macro_rd_data;
+      end
+    end
+
+    assign rd_data = rd_valid_q ? macro_rd_data : rd_hold_q;
+  end else begin : g_direct
+    assign rd_data = macro_rd_data;
+  end
 
   for (genvar bank = 0; bank < MACROS_DEEP; bank++) begin : g_bank
     for (genvar slot = 0; slot < MACROS_WIDE; slot++) begin : g_slot
