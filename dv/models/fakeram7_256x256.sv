@@ -12,8 +12,19 @@ module fakeram7_256x256 (
   localparam int unsigned WORDS = 256;
   localparam int unsigned BITS = 256;
   localparam int unsigned CHUNK_BITS = 32;
+  localparam int unsigned NOISE_W = 64;
 
   logic [BITS-1:0] mem[WORDS];
+  logic [NOISE_W-1:0] noise_q;
+
+  function automatic logic [NOISE_W-1:0] noise_step(input logic [NOISE_W-1:0] state);
+    logic [NOISE_W-1:0] next;
+
+    next = state ^ (state << 13);
+    next = next ^ (next >> 7);
+    next = next ^ (next << 17);
+    return next;
+  endfunction
 
   // random contents and output at time zero
   initial begin
@@ -25,6 +36,7 @@ module fakeram7_256x256 (
     for (int chunk = 0; chunk < BITS / CHUNK_BITS; chunk++) begin
       rd_out[chunk*CHUNK_BITS+:CHUNK_BITS] = $urandom;
     end
+    noise_q = mem[0][NOISE_W-1:0] | NOISE_W'(1);
   end
 
   always @(posedge clk) begin
@@ -33,10 +45,21 @@ module fakeram7_256x256 (
     end
   end
 
-  // read data holds until the next read
+  // Read data is valid only in the cycle after a read. Every later cycle drives noise (X
+  // outside Verilator), so a user that expects the output to hold sees wrong data. The noise
+  // comes from a local generator to leave the testbench's random stream alone.
   always @(posedge clk) begin
+    noise_q <= noise_step(noise_q);
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
+    end else begin
+`ifdef VERILATOR
+      for (int slot = 0; slot < BITS / NOISE_W; slot++) begin
+        rd_out[slot*NOISE_W+:NOISE_W] <= noise_q ^ {NOISE_W / 8{8'(slot * 37 + 11)}};
+      end
+`else
+      rd_out <= 'x;
+`endif
     end
   end
 

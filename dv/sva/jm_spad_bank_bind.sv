@@ -6,5 +6,7 @@ bind jm_spad_bank jm_spad_bank_chk u_spad_bank_chk (
     .xbar_bank_partial_s1(xbar_bank_partial_s1),
     .request_valid_s2    (request_valid_s2),
     .request_partial_s2  (request_partial_s2),
-    .merge_s3            (merge_s3)
+    .merge_s3            (merge_s3),
+    .ram_enable          (ram_enable),
+    .ram_write           (ram_write)
 );

@@ -6,7 +6,9 @@ module jm_spad_bank_chk (
     input logic xbar_bank_partial_s1,
     input logic request_valid_s2,
     input logic request_partial_s2,
-    input logic merge_s3
+    input logic merge_s3,
+    input logic ram_enable,
+    input logic ram_write
 );
 
   // request kinds
@@ -19,5 +21,9 @@ module jm_spad_bank_chk (
   else $error("spad bank request arrived during a read-merge-write");
 
   assert property (@(posedge clk) disable iff (!rst_n) merge_s3 |-> !request_valid_s2);
+
+  // the macro output is valid only in the cycle after a read, which is where the merge takes it
+  assert property (@(posedge clk) disable iff (!rst_n) merge_s3 |-> $past(ram_enable && !ram_write))
+  else $error("spad bank merge without a read in the previous cycle");
 
 endmodule

@@ -31,12 +31,12 @@ module tb_ram_sp #(
   // reference
   logic [WIDTH-1:0] ref_word[DEPTH];
   logic ref_known[DEPTH];
-  logic [WIDTH-1:0] held_data;
-  logic held_known;
+  logic [WIDTH-1:0] expected_data;
+  logic expected_known;
   int unsigned cycle;
   int unsigned errors;
   int unsigned reads_checked;
-  int unsigned holds_checked;
+  int unsigned words_checked;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
@@ -58,13 +58,13 @@ module tb_ram_sp #(
     for (int word = 0; word < DEPTH; word++) begin
       ref_known[word] = 1'b0;
     end
-    held_known = 1'b0;
+    expected_known = 1'b0;
     errors = 0;
     reads_checked = 0;
-    holds_checked = 0;
+    words_checked = 0;
   end
 
-  // read data must match the last read until the next one
+  // read data is compared in the cycle after the read only
   /* verilator lint_off BLKSEQ */
   // the reference is updated in place before the next edge is driven
   always @(posedge clk) begin
@@ -73,19 +73,20 @@ module tb_ram_sp #(
       enable <= 1'b0;
       write  <= 1'b0;
     end else begin
-      if (held_known) begin
-        holds_checked++;
-        if (read_data != held_data) begin
+      if (expected_known) begin
+        words_checked++;
+        if (read_data != expected_data) begin
           errors++;
           if (errors <= MAX_REPORTS) begin
-            $display("ERROR cycle %0d: read %h expected %h", cycle, read_data, held_data);
+            $display("ERROR cycle %0d: read %h expected %h", cycle, read_data, expected_data);
           end
         end
       end
 
+      expected_known = 1'b0;
       if (enable && !write) begin
-        held_known = ref_known[address];
-        held_data  = ref_word[address];
+        expected_known = ref_known[address];
+        expected_data  = ref_word[address];
         reads_checked++;
       end else if (enable && write) begin
         ref_word[address]  = write_data;
@@ -98,8 +99,8 @@ module tb_ram_sp #(
       write_data <= random_word();
 
       if (cycle == RUN_CYCLES) begin
-        $display("%0d x %0d: %0d reads, %0d cycles of read data compared", WIDTH, DEPTH,
-                 reads_checked, holds_checked);
+        $display("%0d x %0d: %0d reads, %0d words of read data compared", WIDTH, DEPTH,
+                 reads_checked, words_checked);
         if (errors != 0) begin
           $fatal(1, "jm_ram_sp test failed with %0d errors", errors);
         end
