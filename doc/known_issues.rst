@@ -170,11 +170,6 @@ Limits of what is built
        race that the wait closes was found on the large build
        (``random_ring_errors``, seed 2323) and exists on the small build
        with a 16-cycle window.
-   * - The accumulator's drain relies on the register-file macro holding
-       its read data until the next read.
-     - The simulation model of fakeregfile_128x64 in ``dv/models`` holds
-       it. This must be confirmed against the macro's Liberty timing
-       before sign-off.
    * - The feeder must keep three spacing rules for small-build FP8 split
        rows, which ``jm_pe_array_chk`` asserts.
      - The split mode uses a shorter weight skew for columns 8 to 15. The

@@ -23,6 +23,9 @@ An update reads its row, forms the new value and writes it back. INT32 and UINT3
    * - Macros
      - 256
      - 64
+   * - Read hold flops
+     - 4,096
+     - 1,024
    * - Adders per column (CHAIN)
      - 4
      - 1
@@ -53,7 +56,7 @@ Cycle t is the cycle in which the odd column of a pair is on ``colred_acc_upd``.
      - read issued to the macros of the half
    * - t+2
      - s1
-     - read data, forwarding select, start value
+     - read data from the macros, forwarding select, start value
    * - t+3
      - s2
      - first adder of the chain
@@ -67,7 +70,7 @@ A later update of the same row reads the macros before the earlier result is wri
 Ownership and drain
 ~~~~~~~~~~~~~~~~~~~
 
-``acc_seq_owned[h]`` is set in the cycle after ``seq_acc_take_valid`` with ``seq_acc_take_half`` = h. A drain waits in a two-entry queue until the update with ``tag.last`` = 1 for its half has been written by the last slice. Split rows of the small build (both formats FP8) update only columns 0 to C/2-1, so their marker is taken from slice C/4-1 instead. A split row and an unsplit row never reach these two slices in the same cycle, because the feeder does not launch a split row 8 cycles after an unsplit one. The drain then reads rows 0 to ``rows``-1 in order, up to two rows in three cycles, which is faster than the post-processor takes them. Read data stays on the macro outputs until the next read of that half, so the macros serve as the second row buffer behind the ``acc_vpu_row`` register. The half stays owned until its last row has been moved into that register. A drain with ``rows`` = 0 releases its half without sending a row.
+``acc_seq_owned[h]`` is set in the cycle after ``seq_acc_take_valid`` with ``seq_acc_take_half`` = h. A drain waits in a two-entry queue until the update with ``tag.last`` = 1 for its half has been written by the last slice. Split rows of the small build (both formats FP8) update only columns 0 to C/2-1, so their marker is taken from slice C/4-1 instead. A split row and an unsplit row never reach these two slices in the same cycle, because the feeder does not launch a split row 8 cycles after an unsplit one. The drain then reads rows 0 to ``rows``-1 in order, up to two rows in three cycles, which is faster than the post-processor takes them. A drain row can wait several cycles for the ``acc_vpu_row`` register, but the macro output is valid only in the cycle after a read. Each slice therefore instantiates ``jm_ram_1r1w`` with HOLD set, and the wrapper keeps the row in its own flops until the next read of that half. These flops serve as the second row buffer behind ``acc_vpu_row``. The half stays owned until its last row has been moved into that register. A drain with ``rows`` = 0 releases its half without sending a row.
 
 The first drain row is valid four cycles after the last-row marker has been written, if the drain is already queued. ``kind`` on the drained rows is the kind of the update that carried the marker.
 
@@ -80,6 +83,69 @@ Drain into the post-processor
 -----------------------------
 
 The post-processor (``doc/units/vpu.rst``) takes each drain from the sequencer and its rows from ``acc_vpu_row``, ceil(n_valid/L) beats of L values per row, which is C/L = 4 beats for a full row on both builds. ``make test-acc`` runs it with raw INT32 output. Row r of a drain then goes to scratchpad bytes ``c_addr + r*c_stride + 4n``, little-endian, for columns n < ``n_valid``. The large build writes one 64-byte line per beat, and the small build gathers two beats of 4 values into one 32-byte line. Bytes of columns at or past ``n_valid`` are masked. ``vpu_seq_done_valid`` pulses in the cycle after the last write of a drain has been accepted. While ``cmd_eng_abort`` is 1 the post-processor accepts and drops new drains and accumulator rows, clears its queues and reports ``vpu_seq_idle`` = 1 once empty.
+
+RAM wrapper
+-----------
+
+``jm_ram_1r1w`` builds a WIDTH x DEPTH RAM with one read port and one write port from fakeregfile_128x64 macros (128 words of 64 bits with a bit write mask). WIDTH must be a multiple of 64 and DEPTH a multiple of 128. Groups of 128 words are selected by the upper address bits. A read of the word written at the same edge returns the old word.
+
+Read data appears in the cycle after ``rd_en``. With HOLD clear it is valid in that cycle only. With HOLD set the wrapper captures the word in that cycle in a flop enabled by the registered ``rd_en`` and drives it from the flop until the next read. The read latency is one cycle either way, and the bypass adds one 2:1 multiplexer after the macro output. ``make build/synth/acc_slice_small.sta`` gives the small slice 9,396 cells and a worst slack of 0.996 ns at commit c3814b6, against 8,592 cells and 0.870 ns without the hold flops at commit 471e8a8. Neither worst path starts at a macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port or parameter
+     - Direction
+     - Width
+     - Meaning
+   * - WIDTH, DEPTH
+     - parameter
+     -
+     - word width and word count
+   * - HOLD
+     - parameter
+     - 1
+     - keep read data until the next read
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and asynchronous reset of the hold valid flop
+   * - ``rd_en``, ``rd_addr``
+     - in
+     - 1, $clog2(DEPTH)
+     - read request
+   * - ``rd_data``
+     - out
+     - WIDTH
+     - read data
+   * - ``wr_en``, ``wr_addr``
+     - in
+     - 1, $clog2(DEPTH)
+     - write request
+   * - ``wr_data``, ``wr_mask``
+     - in
+     - WIDTH
+     - write data and bit mask
+
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - HOLD
+     - Read data taken
+   * - ``jm_acc_slice``, one per half
+     - 1
+     - by an update in s1, by a drain when ``acc_vpu_row`` is free
+   * - ``jm_vpu_ram_fifo``
+     - 0
+     - by the skid FIFO in the cycle after the read
+   * - ``jm_vpu_src``, held vector lines
+     - 0
+     - by the line queue in the cycle after the read
+
+
+The simulation model of fakeregfile_128x64 in ``dv/models`` drives the read word only in the cycle after ``ren_in``. In every later cycle it drives noise that changes each cycle under Verilator and X under Icarus Verilog, so a user that expects the macro to hold its output reads wrong data. ``jm_acc_slice_chk`` asserts that the drain data of a slice does not change before the next read of its half.
 
 Verification
 ------------

@@ -107,7 +107,7 @@ Both bounds are proved by ``make formal-spad`` (task prove) on one arbiter with 
 RAM wrapper
 -----------
 
-``jm_ram_sp`` builds a WIDTH x DEPTH single-port RAM from fakeram7_256x256 macros (256 words of 256 bits, no write mask). Columns are padded up to a multiple of 256 bits and rows of 256 words are selected by the upper address bits. Read data appears in the cycle after an enabled cycle with ``write`` clear and holds until the next read. A write leaves the read data unchanged.
+``jm_ram_sp`` builds a WIDTH x DEPTH single-port RAM from fakeram7_256x256 macros (256 words of 256 bits, no write mask). Columns are padded up to a multiple of 256 bits and rows of 256 words are selected by the upper address bits. Read data is valid only in the cycle after an enabled cycle with ``write`` clear. The wrapper does not hold it, because the scratchpad takes every read word in that cycle. In every later cycle ``read_data`` is undefined.
 
 .. list-table::
    :header-rows: 1
@@ -139,10 +139,12 @@ RAM wrapper
    * - ``read_data``
      - out
      - WIDTH
-     - data of the last read
+     - read data, valid in the cycle after the read
 
 
 Verification
 ------------
 
-``make test-spad`` runs the unit testbench on both builds with seeds 1, 2 and 3, and the wrapper testbench at 70 x 600 and 512 x 1024. The unit testbench drives all seven ports at once with random valid patterns, masks and addresses concentrated on a few banks, and compares every read with a byte-array reference. It checks the latency, the response order, write visibility and the worst wait of each port, and it counts cycles in which all seven ports are accepted on separate banks. Eight times per run the scratchpad is reset in the middle of traffic, and every port then presents a request in the first cycle after release, which must be accepted when its bank is free. After the random run every line is written, the scratchpad is reset with no transfer in flight, and every line is read back unchanged. The bound checkers cover the handshake of every port, one grant per bank per cycle, the arbitration classes, the merge cycle, the response count and the address range.
+``make test-spad`` runs the unit testbench on both builds with seeds 1, 2 and 3, and the wrapper testbench at 70 x 600 and 512 x 1024. The unit testbench drives all seven ports at once with random valid patterns, masks and addresses concentrated on a few banks, and compares every read with a byte-array reference. It checks the latency, the response order, write visibility and the worst wait of each port, and it counts cycles in which all seven ports are accepted on separate banks. Eight times per run the scratchpad is reset in the middle of traffic, and every port then presents a request in the first cycle after release, which must be accepted when its bank is free. After the random run every line is written, the scratchpad is reset with no transfer in flight, and every line is read back unchanged. The bound checkers cover the handshake of every port, one grant per bank per cycle, the arbitration classes, the merge cycle, the response count and the address range. ``jm_spad_bank_chk`` also asserts that a merge write takes its read data in the cycle after the read.
+
+The simulation model of fakeram7_256x256 in ``dv/models`` drives its read word only in the cycle after a read. In every later cycle, including the cycle after a write, it drives noise that changes each cycle under Verilator and X under Icarus Verilog, so any user that expects a held output reads wrong data. The wrapper testbench compares read data in the cycle after each read only.

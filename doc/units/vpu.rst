@@ -95,7 +95,9 @@ Flow control
 
 The lane pipeline cannot stall. Converted beats wait in a 128-entry queue
 held in ``jm_ram_1r1w`` (``jm_vpu_ram_fifo``) for the line packer and the
-write port, both in ``jm_vpu_out``. A beat is issued only while the beats in flight plus the queue
+write port, both in ``jm_vpu_out``. The queue reads a beat only while its
+two-entry skid FIFO has room for it, and the skid FIFO takes the beat in the
+cycle after the read, so the RAM runs with HOLD clear. A beat is issued only while the beats in flight plus the queue
 fill stay below the queue depth, so the queue never overflows and the drain
 keeps one beat per cycle as long as the pipeline latency is below 127 cycles.
 
@@ -168,7 +170,8 @@ its own. The later rows read those lines from the RAM, one line per cycle
 for each vector, and only lines past the 128th from the scratchpad. A held
 line is read only when every scratchpad read of its vector has returned,
 because the RAM and the scratchpad fill the same line queue and the queue
-must stay in row order. The held lines are dropped at the start of every
+must stay in row order. The line queue takes a held line in the cycle after
+its read, so this RAM also runs with HOLD clear. The held lines are dropped at the start of every
 command and at an abort, because the scratchpad can change between
 commands.
 
@@ -335,3 +338,6 @@ top-level tests. ``dv/sva/jm_vpu_chk.sv`` checks the handshakes, row order
 and queue credits in every simulation that holds the unit, and
 ``dv/sva/jm_vpu_src_chk.sv`` checks that a held vector line is read only
 after it has been written and behind every scratchpad read of its vector.
+The fakeregfile_128x64 model in ``dv/models`` drives noise on its output in
+every cycle after the one that follows a read, so a RAM user that relies on
+a held output fails these tests.
