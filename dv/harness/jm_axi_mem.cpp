@@ -44,6 +44,7 @@ void AxiMem::reset() {
   w_queue_.clear();
   r_held_ = false;
   b_held_ = false;
+  for (auto& left : pause_left_) left = 0;
   outstanding_reads = 0;
   outstanding_writes = 0;
   prev_ar_pending_ = false;
@@ -73,6 +74,21 @@ uint32_t AxiMem::writes_in(uint64_t low, uint64_t high) const {
 
 bool AxiMem::chance(double rate) {
   return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < rate;
+}
+
+// draws nothing from the generator unless pauses are set, so other tests keep their sequence
+bool AxiMem::paused(int channel) {
+  if (!(cfg.pause_channels >> channel & 1)) {
+    pause_left_[channel] = 0;
+    return false;
+  }
+  if (pause_left_[channel] == 0 && chance(cfg.pause_rate))
+    pause_left_[channel] = std::uniform_int_distribution<uint32_t>(
+        cfg.pause_min, std::max(cfg.pause_min, cfg.pause_max))(rng_);
+  if (pause_left_[channel] == 0) return false;
+  pause_left_[channel]--;
+  pause_cycles[channel]++;
+  return true;
 }
 
 uint32_t AxiMem::latency() {
@@ -137,14 +153,19 @@ bool AxiMem::check_burst(const char* channel, uint8_t id, uint64_t addr, uint8_t
 }
 
 void AxiMem::drive(AxiMasterIn& in) {
-  ready_ar_ = chance(cfg.arready_rate);
-  ready_aw_ = chance(cfg.awready_rate);
-  ready_w_ = chance(cfg.wready_rate);
+  bool pause_ar = paused(0);
+  bool pause_r = paused(1);
+  bool pause_aw = paused(2);
+  bool pause_w = paused(3);
+  bool pause_b = paused(4);
+  ready_ar_ = chance(cfg.arready_rate) && !pause_ar;
+  ready_aw_ = chance(cfg.awready_rate) && !pause_aw;
+  ready_w_ = chance(cfg.wready_rate) && !pause_w;
   in.arready = ready_ar_;
   in.awready = ready_aw_;
   in.wready = ready_w_;
 
-  if (!r_held_ && chance(cfg.rvalid_rate)) {
+  if (!r_held_ && !pause_r && chance(cfg.rvalid_rate)) {
     int pick = -1;
     uint64_t oldest = ~0ull;
     int ready_count = 0;
@@ -185,7 +206,7 @@ void AxiMem::drive(AxiMasterIn& in) {
   in.rlast = r_beat_.rlast;
   std::memcpy(in.rdata, r_beat_.rdata, sizeof in.rdata);
 
-  if (!b_held_ && chance(cfg.bvalid_rate)) {
+  if (!b_held_ && !pause_b && chance(cfg.bvalid_rate)) {
     int pick = -1;
     int ready_count = 0;
     uint64_t oldest = ~0ull;

@@ -55,6 +55,13 @@ struct AxiMasterIn {
   bool rlast;
 };
 
+// channels that pauses apply to
+constexpr uint8_t kPauseAr = 0x01;
+constexpr uint8_t kPauseR = 0x02;
+constexpr uint8_t kPauseAw = 0x04;
+constexpr uint8_t kPauseW = 0x08;
+constexpr uint8_t kPauseB = 0x10;
+
 struct AxiMemCfg {
   uint32_t min_latency = 1;
   uint32_t max_latency = 20;
@@ -67,6 +74,13 @@ struct AxiMemCfg {
   double random_error_rate = 0.0;
   uint8_t random_error_id = 0xFF;
   uint8_t random_error_resp = kSlverr;
+  // A pause of pause_min to pause_max cycles starts on each channel of pause_channels with
+  // pause_rate per cycle. It holds the ready of AR, AW and W low and starts no R beat or B
+  // response, while a valid already shown stays.
+  uint8_t pause_channels = 0;
+  double pause_rate = 0.0;
+  uint32_t pause_min = 50;
+  uint32_t pause_max = 400;
 };
 
 struct ErrorEvent {
@@ -149,6 +163,8 @@ class AxiMem {
   IdTraffic traffic[16];
   IdWriteTraffic write_traffic[16];
   uint64_t last_b = 0;
+  // cycles spent in pauses, per channel in the order of the kPause bits
+  uint64_t pause_cycles[5] = {};
 
  private:
   struct Burst {
@@ -181,6 +197,7 @@ class AxiMem {
   void check_stable(const AxiMasterOut& out);
   uint32_t latency();
   bool chance(double rate);
+  bool paused(int channel);
   void violation(const std::string& text);
 
   uint32_t bus_bytes_;
@@ -198,6 +215,7 @@ class AxiMem {
   bool b_held_ = false;
   Response b_resp_{};
 
+  uint32_t pause_left_[5] = {};
   bool ready_ar_ = false;
   bool ready_aw_ = false;
   bool ready_w_ = false;
