@@ -668,4 +668,42 @@ JM_TEST(mm_dr7_u8_mem) {
   }
 }
 
+// One matmul of one M tile and one N tile at K = 65,536, for the large build, where
+// mm_dr7_u8_mem takes too long. Row 0 of A and column 0 of B are all 255, so C[0][0] is the
+// bound 0xFE010000, and every other element is from 240 to 255.
+JM_TEST(mm_dr7_u8_mem_tile) {
+  start_engine(tb);
+  MmSpace space(tb, tb.cfg.spad_bytes / 4 / 1024);
+  const uint32_t k = 65536;
+  MmShape shape = mm_shape(kMmAMem | kMmBMem | kMmCMem | kMmBTrans, kFmtUint8, kFmtUint8, 3, 5, k);
+  shape.output = kOutInt32;
+  MmPlan plan = space.plan(shape);
+
+  // stored rows of K bytes, A by rows and the transposed B by columns
+  std::vector<uint8_t> row(k);
+  auto fill_rows = [&](uint64_t addr, uint32_t stride, uint32_t rows) {
+    for (uint32_t i = 0; i < rows; i++) {
+      for (auto& byte : row) byte = i == 0 ? 255 : uint8_t(tb.random(240, 255));
+      tb.mem_write(addr + uint64_t(i) * stride, row.data(), k);
+    }
+  };
+  fill_rows(plan.args.a_addr, plan.args.a_stride, shape.m);
+  fill_rows(plan.args.b_addr, plan.args.b_stride, shape.n);
+
+  uint64_t start = tb.cycle;
+  mm_run(tb, mm_ring(plan), plan.work);
+  tb.note(mm_text(shape) + " in " + std::to_string(tb.cycle - start) + " cycles");
+
+  for (uint32_t m = 0; m < shape.m; m++) {
+    for (uint32_t n = 0; n < shape.n; n++) {
+      uint32_t got = tb.axi.mem.read32(plan.c_mem + uint64_t(m) * plan.args.c_stride + 4ull * n);
+      std::string at = "C[" + std::to_string(m) + "][" + std::to_string(n) + "] = " + hex(got);
+      if (m == 0 && n == 0)
+        tb.check(got == 0xFE010000u, at + ", expected 0xFE010000");
+      else
+        tb.check(got >= 0xE1000000u, at + " below 0xE1000000");
+    }
+  }
+}
+
 }  // namespace jm
