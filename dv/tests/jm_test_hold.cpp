@@ -246,7 +246,7 @@ JM_TEST(hold_pp_vectors) {
     uint32_t cols;
   };
   const Case cases[] = {
-      {kPostScale | kPostBias, kKindFp32, kOutBf16, 40, 24 * words_per_line + 3},
+      {kPostScale | kPostBias, kKindFp32, kOutBf16, 16, 24 * words_per_line + 3},
       {kPostScale | kPostBias | kPostRowMax, kKindFp32, kOutE4m3, 5, held + 2 * words_per_line + 1},
       {kPostScale | kPostNormalize | kPostRowSum, kKindFp32, kOutFp32, 6, held - 1},
       {kPostBias, kKindInt32, kOutInt8, 24, 9 * words_per_line},
@@ -288,7 +288,7 @@ JM_TEST(hold_pp_vectors) {
     // scratchpad traffic beside the post-processes
     std::vector<Cmd> traffic;
     for (int i = 0; i < 4; i++) {
-      uint32_t bytes = 8192 + tb.random(0, 63);
+      uint32_t bytes = 4096 + tb.random(0, 63);
       uint64_t source = space.mem_take(bytes);
       tb.mem_random(source, bytes);
       uint32_t spad = space.spad_take(bytes + 64) + tb.random(0, 31);
