@@ -115,6 +115,75 @@ only per ID. It uses these IDs:
 The memory may return responses of different IDs in any order and may
 interleave read data of different IDs.
 
+Port timing
+-----------
+
+Every port other than ``clk`` and ``rst_n`` is synchronous to the rising
+edge of ``clk``. The partners of the block (the AXI interconnect, the
+AXI4-Lite master and the logic behind ``irq``) are on the same clock, and
+each of them launches and captures in flops behind a clock tree of its
+own. The table gives the budget that the integrator must meet at every
+corner. Every figure is measured from the rising edge of ``clk`` at the
+port of the block. The block and each of its units are laid out against
+these figures at 2.08 ns, and the same figures stand at the ports of
+every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Value
+     - Meaning
+   * - Input, maximum
+     - 0.52 ns
+     - Latest change of an input
+   * - Input, minimum
+     - 0.20 ns
+     - Earliest change of an input
+   * - Output, maximum
+     - 0.52 ns
+     - Time that the partner needs after an output settles, up to its
+       next capturing edge
+   * - Output, minimum
+     - 0 ns
+     - Time after the edge for which the partner needs an output held
+
+The maximum input delay covers the partner's clock tree, its
+clock-to-output time at the slow corner (up to 0.09 ns for an ASAP7
+flop) and the wire and logic between its flop and the port. It is a
+quarter of the clock period, so the block keeps three quarters of the
+period for the logic behind an input.
+
+The minimum input delay is the partner's earliest launch, which is the
+insertion delay of its clock tree plus its clock-to-output time. The
+partner's tree is balanced with that of the block, and the layout of the
+block puts its flops up to 0.16 ns behind the ``clk`` port (the AXI
+master, ``make pnr``). A flop that launches 0.16 ns after the edge and
+has a clock-to-output time of at least 0.04 ns (an ASAP7 flop at the
+fast corner) changes its output 0.20 ns after the edge at the earliest.
+An input that changes earlier can break hold at a flop of the block
+that captures it directly, and the integrator must then add delay on
+the partner's side.
+
+The maximum output delay is the partner's wire and logic from the port
+to its flop, plus that flop's setup time, less the insertion delay of
+the partner's clock tree. It is a quarter of the clock period, like the
+input.
+
+The minimum output delay of zero asks the partner for no hold time past
+the edge at ``clk``. Every output changes no earlier than the block's
+own insertion delay plus the clock-to-output time of its flop, and the
+layout counts that delay at every output. A partner whose capture flops
+are balanced with the flops of the block sees the edge at about the same
+time, so the clock-to-output time covers its hold time. A partner
+clocked later than the flops of the block, by more than the
+clock-to-output time less its hold time, must delay the outputs on its
+own side.
+
+``rst_n`` is asynchronous at the port and is not timed from it. Below
+the top, every unit receives the synchronized reset and times it with
+the input delays above.
+
 Registers
 ---------
 

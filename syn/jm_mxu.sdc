@@ -1,11 +1,10 @@
 # ASAP7 libraries are in picoseconds, 480 MHz
 set clock_period 2080
 
-# every port is synchronous to clk. A partner launches no earlier than the edge and
-# needs no hold time after it, so the minimum delays are zero
-set input_delay_max [expr {0.25 * $clock_period}]
-set input_delay_min 0
-set output_delay_max [expr {0.25 * $clock_period}]
+# port budget of the interface specification (Port timing)
+set input_delay_max 520
+set input_delay_min 200
+set output_delay_max 520
 set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
