@@ -19,7 +19,7 @@ COVERAGE_REPORT := $(PYTHON) dv/py/coverage_report.py --exclusions $(COVERAGE_EX
 # every run of make test writes one file, and the unit makefiles add theirs to COVERAGE_FILES
 COVERAGE_FILES += $(foreach test,$(call top_tests,small),$(BUILD_DIR)/top-small/coverage/$(test).dat)
 
-.PHONY: coverage coverage-clean coverage-report coverage-large coverage-large-report
+.PHONY: coverage coverage-clean coverage-report
 
 coverage: tools .WAIT coverage-clean .WAIT test .WAIT coverage-report
 
@@ -31,14 +31,4 @@ coverage-report: $(PYTHON_DEPS)
 	$(shell mkdir -p $(COVERAGE_DIR))$(file >$(COVERAGE_DIR)/files.txt,$(COVERAGE_FILES))
 	@$(COVERAGE_REPORT) --name coverage --out $(COVERAGE_DIR) --list $(COVERAGE_DIR)/files.txt
 
-# large top-level tests with the large top instrumented, outside CI
-COVERAGE_LARGE_FILES = $(foreach test,$(call top_tests,large),$(BUILD_DIR)/top-large/coverage/$(test).dat)
-
-coverage-large:
-	$(MAKE) test-top TOP_BUILDS=large COVERAGE_LARGE_TOP=on
-	$(MAKE) coverage-large-report
-
-coverage-large-report: $(PYTHON_DEPS)
-	$(shell mkdir -p $(COVERAGE_DIR)-large)$(file >$(COVERAGE_DIR)-large/files.txt,$(COVERAGE_LARGE_FILES))
-	@$(COVERAGE_REPORT) --name coverage-large --out $(COVERAGE_DIR)-large \
-	  --list $(COVERAGE_DIR)-large/files.txt
+include dv/tests/coverage_large.mk
