@@ -806,7 +806,14 @@ Verification
        shared job server whenever MAKEFLAGS names one. CI has not been
        timed on an idle machine with coverage and formal.
    * - ``make coverage-large``
-     - Not run.
+     - Not run. It needs the small build's report of the same sources in
+       ``build/coverage`` (``make coverage`` or ``make ci``) to find the
+       lines that only the large build has. That report and its own write
+       the SHA-256 of every file of ``rtl/`` when they run, not when the
+       testbenches were built, so a coverage file left from a build of
+       other sources is not detected by the comparison. Both reports
+       therefore rely on a run that removed the old files first, which
+       ``make coverage`` and ``make coverage-large`` do.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
      - B in the scratchpad takes one line per K row, so the largest K that
        fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and
