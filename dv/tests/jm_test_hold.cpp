@@ -69,19 +69,18 @@ uint32_t load_fp32_rows(MmSpace& space, uint32_t rows, uint32_t stride, std::vec
   return load_bytes(space, words(values), ring);
 }
 
-// post-process of FP32 rows to the given output, with its result stored to memory
+// post-process of scratchpad rows into fresh scratchpad, with its results stored to memory
 std::vector<Cmd> post_stored(MmSpace& space, PostArgs post, uint32_t src, uint64_t* work) {
   Tb& tb = space.tb;
   uint32_t out_size = out_bytes(post.out_fmt);
+  bool reduce = post.flags & (kPostRowMax | kPostRowSum);
   post.src = src;
   post.dst_stride = round_up(post.cols * out_size, tb.cfg.line_bytes);
   post.dst = space.spad_take(post.rows * post.dst_stride);
+  if (reduce) post.red = space.spad_take(4 * post.rows);
   std::vector<Cmd> ring = {cmd_post_full(space.tag++, post)};
-  if (post.flags & (kPostRowMax | kPostRowSum)) {
-    post.red = space.spad_take(4 * post.rows);
-    ring[0] = cmd_post_full(uint16_t(space.tag - 1), post);
+  if (reduce)
     ring.push_back(cmd_store_row(space.tag++, space.dest_take(4 * post.rows), post.red, 4 * post.rows));
-  }
   ring.push_back(cmd_store_row(space.tag++, space.dest_take(post.rows * post.dst_stride), post.dst,
                                post.rows * post.dst_stride));
   uint32_t lanes = tb.cfg.lanes;
