@@ -145,7 +145,7 @@ Read data appears in the cycle after ``rd_en``. With HOLD clear it is valid in t
      - by the line queue in the cycle after the read
 
 
-The simulation model of fakeregfile_128x64 in ``dv/models`` drives the read word only in the cycle after ``ren_in``. In every later cycle it drives noise that changes each cycle under Verilator and X under Icarus Verilog, so a user that expects the macro to hold its output reads wrong data. ``jm_acc_slice_chk`` asserts that the drain data of a slice does not change before the next read of its half.
+The simulation model of fakeregfile_128x64 in ``dv/models`` drives the read word only in the cycle after ``ren_in``. In every later cycle it drives noise that changes each cycle under Verilator and X under Icarus Verilog, so a user that expects the macro to hold its output reads wrong data. ``jm_acc_slice_chk`` asserts that the drain data of a slice does not change before the next read of its half. On a copy of commit d3e84c2 with HOLD clear in ``jm_acc_slice``, run by hand outside any make target, ``tb_acc`` on the small build with seed 1 stopped at this assertion within its first ten cycles, and with the models alone changed at commit 471e8a8 every ``tb_acc`` seed of both builds failed its row compare.
 
 Verification
 ------------
