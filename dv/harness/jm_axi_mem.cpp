@@ -267,6 +267,7 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
                 now_ + latency(), 0, false};
     if (out.arid == cfg.random_error_id) burst.random_error = chance(cfg.random_error_rate);
     reads_[out.arid & 15].push_back(burst);
+    if (log_transfers) transfers.push_back(Transfer{Transfer::kAr, out.arid, out.araddr, out.arlen, 0, now_});
     read_bursts++;
     read_lengths[burst.beats]++;
     IdTraffic& traffic_of_id = traffic[out.arid & 15];
@@ -305,6 +306,7 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     Burst burst{out.awid, out.awaddr, uint32_t(out.awlen) + 1, 1u << out.awsize, 0, 0, false};
     if (out.awid == cfg.random_error_id) burst.random_error = chance(cfg.random_error_rate);
     aw_queue_.push_back(burst);
+    if (log_transfers) transfers.push_back(Transfer{Transfer::kAw, out.awid, out.awaddr, out.awlen, 0, now_});
     write_bursts++;
     write_lengths[uint32_t(out.awlen) + 1]++;
     IdWriteTraffic& writes_of_id = write_traffic[out.awid & 15];
@@ -342,6 +344,8 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
   if (in.bvalid && out.bready) {
     auto& queue = b_queues_[b_resp_.id & 15];
     if (!queue.empty()) queue.pop_front();
+    if (log_transfers)
+      transfers.push_back(Transfer{Transfer::kB, b_resp_.id, b_resp_.addr, 0, b_resp_.resp, now_});
     outstanding_writes--;
     last_b = now_;
     b_held_ = false;

@@ -120,6 +120,16 @@ struct AddrWatch {
   uint64_t first_aw = 0;
 };
 
+// an accepted AR or AW, or a B response taken by the master
+struct Transfer {
+  enum Kind : uint8_t { kAr, kAw, kB } kind;
+  uint8_t id;
+  uint64_t addr;
+  uint8_t len;
+  uint8_t resp;
+  uint64_t cycle;
+};
+
 struct WriteEvent {
   uint8_t id;
   uint64_t addr;
@@ -151,6 +161,8 @@ class AxiMem {
   std::vector<ErrorEvent> error_events;
   std::vector<WriteEvent> small_writes;
   std::vector<AddrWatch> watches;
+  bool log_transfers = false;
+  std::vector<Transfer> transfers;
   uint64_t read_bursts = 0;
   uint64_t write_bursts = 0;
   uint32_t outstanding_reads = 0;

@@ -268,6 +268,30 @@ uint8_t Tb::axil_write(uint32_t offset, uint32_t value, uint8_t strobe) {
   return b_resp_;
 }
 
+uint8_t Tb::axil_write_fixed(uint32_t offset, uint32_t value) {
+  aw_addr_ = offset;
+  w_data_ = value;
+  w_strb_ = 0xF;
+  bool aw_done = false;
+  bool w_done = false;
+  for (uint64_t n = 0;; n++) {
+    aw_valid_ = !aw_done;
+    w_valid_ = !w_done;
+    b_ready_ = true;
+    bool both_before = aw_done && w_done;
+    tick();
+    if (aw_fire_) aw_done = true;
+    if (w_fire_) w_done = true;
+    if (b_fire_) {
+      check(both_before, "AXI4-Lite BVALID before both AW and W were accepted");
+      break;
+    }
+    if (n > kAxilTimeout) fatal("AXI4-Lite write to " + hex(offset) + " did not complete");
+  }
+  aw_valid_ = w_valid_ = b_ready_ = false;
+  return b_resp_;
+}
+
 uint32_t Tb::axil_read(uint32_t offset, uint8_t* resp) {
   ar_addr_ = offset;
   uint32_t ar_delay = random(0, 1);

@@ -42,6 +42,8 @@ class Tb {
   // register port
   uint8_t axil_write(uint32_t offset, uint32_t value, uint8_t strobe = 0xF);
   uint32_t axil_read(uint32_t offset, uint8_t* resp = nullptr);
+  // AW and W in the first cycle and BREADY held, with no random delays
+  uint8_t axil_write_fixed(uint32_t offset, uint32_t value);
   void write_reg(uint32_t offset, uint32_t value, uint8_t strobe = 0xF);
   uint32_t read_reg(uint32_t offset);
   uint64_t read_counter(uint32_t low_offset);
