@@ -956,6 +956,22 @@ Verification
        one's rate is the test's own. ``dma_load_stream_64k`` on the small
        build compares only the last four of its eight loads with the
        model.
+   * - CYCLES_HI and ACTIVE_HI latch at the top level
+     - ``ctl_reg_responses`` reads each HI half after its LO half, but
+       the counts stay below 2^32, so HI is always 0 there. A LO wrap
+       between the LO and the HI read would take 2^32 busy cycles, and
+       the testbench cannot preset the counters, so the latch of a
+       non-zero upper half is not checked at the top level.
+   * - SEM write in the cycle of a signal add
+     - The add is not visible at the ports. ``ctl_sem_same_cycle`` sweeps
+       the write over every cycle offset across the add with fixed
+       timing, so one offset meets it, and checks that SEM ends as the
+       sum or the written value. A same-cycle write that loses the add
+       looks like a write one cycle after it and is not caught.
+   * - ERR registers after an abort during an error drain
+     - The specification sets them at the halt, and the abort prevents the
+       halt. ``ctl_abort_halt_drain`` accepts ERR_CAUSE 0 or the cause of
+       the failing command and does not read ERR_INDEX or ERR_ADDR.
    * - Target
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
