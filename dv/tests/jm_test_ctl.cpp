@@ -221,6 +221,79 @@ JM_TEST(ctl_abort_halt_drain) {
   uint32_t sem = tb.read_reg(reg::kSem0 + 16);
   tb.check(sem == 9, "SEM4 is " + std::to_string(sem) + " after a signal of 9");
   tb.check(tb.read_reg(reg::kStatus) == 0, "STATUS not 0 after new work");
+
+  // A record write that fails: its B is let through only once the next records are issued, and
+  // their Bs are held after it, so the drain cannot end before the abort.
+  tb.write_reg(reg::kIntStatus, 0x3FF);
+  uint32_t failing = (tail + 2) % tb.slots;
+  uint64_t cq = tb.model.cq_base();
+  tb.add_error(cq + 8ull * failing, cq + 8ull * failing + 8, kIdRecord, kSlverr);
+  tb.axi.cfg.bvalid_rate = 0.0;
+  std::vector<Cmd> loads;
+  for (uint32_t i = 0; i < 8; i++)
+    loads.push_back(cmd_load_row(uint16_t(0x50 + i), kSourceBase + 64 * i, 1024 + 64 * i, 64));
+  size_t log_start = tb.axi.transfers.size();
+  tb.submit(loads);
+  auto records_issued = [&] {
+    uint32_t count = 0;
+    for (size_t i = log_start; i < tb.axi.transfers.size(); i++)
+      count += tb.axi.transfers[i].kind == Transfer::kAw && is_record(tb, tb.axi.transfers[i]);
+    return count;
+  };
+  start = tb.cycle;
+  while (records_issued() < 4 && tb.cycle - start < 3000) tb.tick();
+  uint32_t issued = records_issued();
+  tb.note(std::to_string(issued) + " record writes issued before the first response");
+  if (issued < 2) tb.fatal("fewer than two record writes in flight, the drain cannot be held");
+  tb.axi.cfg.bvalid_rate = 1.0;
+  auto record_error_taken = [&] {
+    for (size_t i = log_start; i < tb.axi.transfers.size(); i++) {
+      const Transfer& transfer = tb.axi.transfers[i];
+      if (transfer.kind == Transfer::kB && transfer.id == kIdRecord && transfer.resp != kOkay) return true;
+    }
+    return false;
+  };
+  start = tb.cycle;
+  while (!record_error_taken()) {
+    if (tb.cycle - start > 2000) tb.fatal("the record's error response was not taken");
+    tb.tick();
+  }
+  tb.axi.cfg.bvalid_rate = 0.0;
+  uint64_t error_cycle = tb.cycle;
+  tb.tick(50);
+  status = tb.read_reg(reg::kStatus);
+  tb.check(status == reg::kStatusBusy, "STATUS is " + hex(status) + " after a failed record write with "
+                                       "later record responses held, expected BUSY alone");
+  resp = tb.axil_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  tb.check(resp == kOkay, "ABORT write answered BRESP " + std::to_string(resp));
+  tb.tick(50);
+  tb.axi.cfg.bvalid_rate = 1.0;
+  tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(200));
+  tb.wait_axi_quiet(1000);
+
+  // the failed record keeps the halt, RING_HEAD and the ERR registers
+  status = tb.read_reg(reg::kStatus);
+  tb.check(status == reg::kStatusHalted, "STATUS is " + hex(status) + " after an abort during the "
+                                         "drain of a failed record write, expected HALTED alone");
+  head = tb.read_reg(reg::kRingHead);
+  tb.check(head == failing, "RING_HEAD is " + std::to_string(head) + ", expected the failed record's " +
+                                std::to_string(failing));
+  cause = tb.read_reg(reg::kErrCause);
+  uint32_t index = tb.read_reg(reg::kErrIndex);
+  tb.check(cause == kCauseRecordSlverr && index == failing,
+           "ERR_CAUSE " + cause_name(uint8_t(cause)) + " ERR_INDEX " + std::to_string(index) +
+               ", expected RECORD_SLVERR at " + std::to_string(failing));
+  int_status = tb.read_reg(reg::kIntStatus);
+  tb.check((int_status & 0x3FF) == (reg::kIntErrorHalt | reg::kIntAbortDone),
+           "INT_STATUS is " + hex(int_status) + ", expected error halt and abort done");
+  for (size_t i = log_start; i < tb.axi.transfers.size(); i++) {
+    const Transfer& transfer = tb.axi.transfers[i];
+    if (transfer.kind != Transfer::kAw || !is_record(tb, transfer) || transfer.cycle <= error_cycle) continue;
+    uint32_t slot = uint32_t((transfer.addr - cq) / 8);
+    uint32_t distance = (slot + tb.slots - failing) % tb.slots;
+    tb.check(distance <= 3, "record of slot " + std::to_string(slot) + " issued after the failed record "
+                            "of slot " + std::to_string(failing));
+  }
 }
 
 // write responses of read-only registers, and the HI halves of the counters
