@@ -197,30 +197,37 @@ mutants-equiv: tools
 # The tool check runs alone first, because make postpones every target that waits on a running
 # prerequisite until all other startable targets have started. Each target then runs in a make
 # of its own that shares the job slots, so its finish time is printed as soon as it ends.
+# The time keyword of bash counts the CPU time of every process the target's make waited for.
 CI_START := $(shell date +%s)
 CI_TARGETS := lint elab test mutants formal
 CI_ELAPSED = $$(( $$(date +%s) - $(CI_START) ))
+ci_time = TIMEFORMAT="ci: $(1) took %0R s wall, %0U s user and %0S s system CPU"; time
 
 .PHONY: $(addprefix ci-,$(CI_TARGETS))
 
 ci: tools .WAIT $(addprefix ci-,$(CI_TARGETS))
 
 $(addprefix ci-,$(filter-out test,$(CI_TARGETS))): ci-%:
-	@$(MAKE) --no-print-directory $* || \
-	  { echo "ci: $* failed after $(CI_ELAPSED) s"; exit 1; }
-	@echo "ci: $* passed after $(CI_ELAPSED) s"
+	@status=0; \
+	$(call ci_time,$*) $(MAKE) --no-print-directory $* || status=1; \
+	if [ $$status -eq 0 ]; then \
+	  echo "ci: $* passed after $(CI_ELAPSED) s"; \
+	else \
+	  echo "ci: $* failed after $(CI_ELAPSED) s"; \
+	fi; \
+	exit $$status
 
 # Coverage reads the data that the test runs write, so it follows test in the same job. It runs
 # after a failed test too, so that its result is always printed.
 ci-test:
 	@$(MAKE) --no-print-directory coverage-clean
 	@status=0; \
-	if $(MAKE) --no-print-directory test; then \
+	if $(call ci_time,test) $(MAKE) --no-print-directory test; then \
 	  echo "ci: test passed after $(CI_ELAPSED) s"; \
 	else \
 	  echo "ci: test failed after $(CI_ELAPSED) s"; status=1; \
 	fi; \
-	if $(MAKE) --no-print-directory coverage-report; then \
+	if $(call ci_time,coverage) $(MAKE) --no-print-directory coverage-report; then \
 	  echo "ci: coverage passed after $(CI_ELAPSED) s"; \
 	else \
 	  echo "ci: coverage failed after $(CI_ELAPSED) s"; status=1; \
