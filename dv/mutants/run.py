@@ -6,9 +6,11 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -38,18 +40,33 @@ def apply(tree, row):
 BUILD_ERROR = re.compile(r"^%Error(-[A-Z0-9]+)?: \S+:\d+:\d+:|: error: |Error \d+ \(ignored\)$|^make.*No rule to make target", re.M)
 
 
+def stop(group):
+    try:
+        os.killpg(group, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def run(tree, target, timeout, log):
+    """Run the target in the copy and return its result with the wall and CPU seconds it took."""
+    start = time.monotonic()
     with log.open("w") as handle:
-        try:
-            result = subprocess.run(["make", "-C", str(tree), "BUILDS=small", "COVERAGE=off", target], stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return "time-out (not a kill)"
-    if result.returncode == 0:
-        return "survived"
+        process = subprocess.Popen(["make", "-C", str(tree), "BUILDS=small", "COVERAGE=off", target],
+                                   stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        # the whole group is stopped, so no compile or simulation of the copy runs on
+        timer = threading.Timer(timeout, stop, (process.pid,))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timed_out = not timer.is_alive()
+        timer.cancel()
+    seconds = time.monotonic() - start, usage.ru_utime + usage.ru_stime
+    if timed_out:
+        return "time-out (not a kill)", seconds
+    if os.waitstatus_to_exitcode(status) == 0:
+        return "survived", seconds
     if BUILD_ERROR.search(log.read_text(errors="replace")):
-        return "no build"
-    return "killed"
+        return "no build", seconds
+    return "killed", seconds
 
 
 class JobSlots:
@@ -90,8 +107,8 @@ def mutant(row, timeout):
         elif source.exists():
             shutil.copy2(source, tree / name)
     if not apply(tree, row):
-        return row, "line gone"
-    return row, run(tree, row["test"], timeout, tree / "mutant.log")
+        return row, "line gone", (0.0, 0.0)
+    return (row, *run(tree, row["test"], timeout, tree / "mutant.log"))
 
 
 def reasons(name):
@@ -121,6 +138,7 @@ def main():
     parser.add_argument("--known", default="dv/mutants/known_survivors.txt",
                         help="survivors listed with a reason in the known issues")
     parser.add_argument("--units", default="", help="comma-separated units to run, empty for all")
+    parser.add_argument("--ids", default="", help="comma-separated rows to run, empty for all")
     parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
     parser.add_argument("--pending", default="dv/mutants/pending.txt",
@@ -131,7 +149,8 @@ def main():
 
     rows = list(csv.DictReader(open(args.table)))
     units = set(filter(None, args.units.split(",")))
-    rows = [row for row in rows if not units or row["unit"] in units]
+    ids = set(filter(None, args.ids.split(",")))
+    rows = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
     if not rows:
         print("no mutants selected")
         return 1
@@ -141,7 +160,7 @@ def main():
 
     known = reasons(args.known)
     pending = reasons(args.pending)
-    print(f"{'id':>3} {'unit':8} {'test':18} result", flush=True)
+    print(f"{'id':>3} {'unit':8} {'test':18} {'wall':>6} {'cpu':>6} result", flush=True)
     skipped = 0
     for row in rows:
         if row["id"] in pending:
@@ -152,6 +171,7 @@ def main():
 
     failures = 0
     killed = 0
+    total_cpu = 0.0
     slots = JobSlots()
 
     def one(row):
@@ -162,17 +182,18 @@ def main():
             slots.give(token)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, result in pool.map(one, rows):
+        for row, result, (wall, cpu) in pool.map(one, rows):
+            total_cpu += cpu
             if result == "killed":
                 killed += 1
             if row["id"] in known:
                 result = f"{result} (known survivor: {known[row['id']]})"
             elif result != "killed":
                 failures += 1
-            print(f"{row['id']:>3} {row['unit']:8} {row['test']:18} {result}", flush=True)
+            print(f"{row['id']:>3} {row['unit']:8} {row['test']:18} {wall:6.0f} {cpu:6.0f} {result}", flush=True)
 
     print(f"{killed} of {len(rows)} killed, {len(rows) - killed - failures} known survivors, "
-          f"{failures} failing, {skipped} pending and not run")
+          f"{failures} failing, {skipped} pending and not run, {total_cpu / 60:.1f} CPU minutes")
     return 1 if failures else 0
 
 
