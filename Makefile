@@ -163,12 +163,18 @@ lint-verilator-large-top: tools $(LINT_SHELL_DIR)/jm_mxu.f
 
 ELAB_READ := read_slang -f syn/macros.f -f $(RTL_F)
 
+# read_slang hands Yosys one flat module, so the flatten, clean-up and second check of
+# syn/elab_flat.ys would repeat the first check on the same netlist, at a third of the CPU time.
+# The checks run once, and the assertion fails the target if anything beside the black boxes was
+# left as a module of its own.
+ELAB_CHECK := script syn/elab_check.ys; select -assert-mod-count 1 *
+
 elab: tools .WAIT elab-large elab-small
 elab-large: elab-large-column elab-large-top
 
 elab-small elab-large-column elab-large-top: tools
 	@mkdir -p $(BUILD_DIR)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$(@:elab-%=%).log -p "$(elab_read_$@); script syn/elab_flat.ys"
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$(@:elab-%=%).log -p "$(elab_read_$@); $(ELAB_CHECK)"
 
 elab_read_elab-small := $(ELAB_READ) --top $(TOP) -G BUILD=$(build_param_small)
 elab_read_elab-large-column := $(ELAB_READ) --top $(LARGE_COLUMN)
