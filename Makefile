@@ -174,12 +174,18 @@ elab-large: elab-large-column elab-large-top
 
 elab-small elab-large-column elab-large-top: tools
 	@mkdir -p $(BUILD_DIR)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$(@:elab-%=%).log -p "$(elab_read_$@); $(ELAB_CHECK)"
+	TMPDIR=/tmp $(elab_wrapper_$@) $(YOSYS) -q -l $(BUILD_DIR)/elab/$(@:elab-%=%).log \
+	  -p "$(elab_read_$@); $(ELAB_CHECK)"
 
 elab_read_elab-small := $(ELAB_READ) --top $(TOP) -G BUILD=$(build_param_small)
 elab_read_elab-large-column := $(ELAB_READ) --top $(LARGE_COLUMN)
 elab_read_elab-large-top := $(ELAB_READ) --blackboxed-module $(LARGE_COLUMN) --top $(TOP) \
 	-G BUILD=$(build_param_large)
+
+# The large top takes over 7 GB, so a shared machine can run it under a lock (for example
+# LARGE_JOB_WRAPPER="flock /path/to/lock").
+LARGE_JOB_WRAPPER ?=
+elab_wrapper_elab-large-top := $(LARGE_JOB_WRAPPER)
 
 # tests
 test: tools .WAIT test-top $(UNIT_TESTS)

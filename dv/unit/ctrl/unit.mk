@@ -8,6 +8,10 @@ CTRL_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/regs/regs.f -f rtl/cm
 	$(CTRL_TB_DIR)/jm_ctrl_tb.sv
 CTRL_DEPS := $(wildcard rtl/*.sv rtl/*/* dv/sva/* $(CTRL_TB_DIR)/*)
 
+# The testbench is compiled at -O0. Its build took 85 CPU seconds against 209 at -O1, and its
+# three seeds 60 against 8, which also suits the mutant copies that stop at the first failing seed.
+CTRL_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0
+
 .PHONY: test-ctrl test-ctrl-large test-ctrl-small
 UNIT_TESTS += test-ctrl
 
@@ -16,7 +20,7 @@ test-ctrl: $(foreach build,$(BUILDS),test-ctrl-$(build))
 $(BUILD_DIR)/unit-ctrl-%/Vjm_ctrl_tb: $(CTRL_DEPS)
 	@mkdir -p $(@D)
 	@echo "build ctrl $*"
-	@$(VERILATOR) --binary --timing $(VERILATOR_SIM_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
+	@$(VERILATOR) --binary --timing $(VERILATOR_SIM_FLAGS) $(CTRL_OPT_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(CTRL_TB_DIR) --Mdir $(@D) --top-module jm_ctrl_tb -GBUILD=$(build_value_$*) \
 	  $(CTRL_SOURCES) > $(@D).log 2>&1 || { tail -20 $(@D).log; exit 1; }
 
