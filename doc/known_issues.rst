@@ -793,18 +793,8 @@ Verification
        ``jm_vpu_cvt`` and ``size_log_of`` of ``jm_vpu_issue``. They are
        not excluded.
    * - Time of ``make ci`` with coverage
-     - ``.ci/run`` on a fresh clone of commit 1bbf03b with an empty HOME
-       passed in 4,136 s on 8 cores, while ``make test-top-large`` ran on
-       the same machine (load average about 16). Counted from the start
-       of make, lint passed after 366 s, formal after 535 s, elab after
-       1,803 s, test after 3,964 s, coverage after 3,980 s and mutants
-       after 4,135 s. The yosys elaboration of the large top and the
-       instrumented small top with its 118 tests are the long parts. The
-       slow code of every Verilator build is compiled at -O0 and the fast
-       code at -O1, and the top builds clear MAKEFLAGS, because Verilator
-       leaves out the -j of ``--build-jobs`` and compiles through the
-       shared job server whenever MAKEFLAGS names one. CI has not been
-       timed on an idle machine with coverage and formal.
+     - Above the CI budget of 100 CPU minutes, so it cannot finish within
+       an hour on 2 cores (CI time below).
    * - ``make coverage-large``
      - Not run.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
@@ -953,10 +943,10 @@ Verification
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
        formal
-     - Missed. ``.ci/run`` passed in 4,136 s on commit 1bbf03b, with the
-       large-build tests on the same machine (Verification above). Before
-       coverage and formal joined, it passed in 1,365 s on commit
-       69ba53a.
+     - Not shown. The parts of ``make ci`` add up to more than 150 CPU
+       minutes on commit 471e8a8, above the 100 CPU minutes that would
+       keep it within half an hour on 8 cores and an hour on 2 (CI time
+       below).
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
@@ -1021,3 +1011,105 @@ Verification
        0.500 ULP in BF16. The RTL is bit exact to the model in
        ``make test-sfu``, and the post-processor uses the unit in
        ``pp_functions``, ``pp_gemm_functions`` and ``pp_softmax``.
+
+CI time
+-------
+
+``.ci/run`` prints the wall time and the user and system CPU time of
+each target of ``make ci`` and of the whole run. The CPU time is the
+figure that decides the wall time on a small machine, because every
+target but the last few top-level tests runs side by side. A run within
+an hour on 2 cores needs at most 100 CPU minutes.
+
+Each part below was measured on commit 471e8a8 with ``/usr/bin/time``
+around its make target, one part at a time, with ccache starting empty,
+on the 8-core flow machine while other work kept its load average
+between 25 and 37. Contention inflates CPU time somewhat, so the
+figures are upper bounds for an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Make target
+     - CPU seconds
+   * - Lint, every check
+     - ``make lint``
+     - 97 (Verilator reports 62 for the large top with the column shell,
+       29 for the small top and 4 for the large column)
+   * - Elaboration, small build
+     - ``make elab-small``
+     - 68
+   * - Elaboration, large PE column
+     - ``make elab-large-column``
+     - 5
+   * - Elaboration, large top
+     - ``make elab-large-top``
+     - more than 581. The kernel stopped it in its second check at
+       7.3 GB, while the machine's memory was full.
+   * - Accumulator, FP32 adder and both builds
+     - ``make test-acc``
+     - 263, of which 37 in the runs
+   * - PE array, small build, and rounding stage
+     - ``make test-array``
+     - 239, of which 10 in the runs
+   * - Control, both builds
+     - ``make test-ctrl``
+     - 373, of which 12 in the runs
+   * - DMA, both builds
+     - ``make test-dma``
+     - 70, of which 10 in the runs
+   * - Feeder and sequencer, lint and both builds
+     - ``make test-feed``
+     - 239, of which 70 in the lint and the runs
+   * - PE, both builds
+     - ``make test-pe``
+     - 55, of which 13 in the runs
+   * - Scoreboard, dense and wide
+     - ``make test-sb``
+     - 179, of which 101 in the runs
+   * - Small top, instrumented build
+     - ``make build/top-small/jm_top_tb``
+     - 383
+   * - Mutants, 81 rows, each copy built and run
+     - ``make mutants-run``
+     - 6,719
+
+
+The mutants take most of the run. Each row verilates and compiles its
+testbench again in full, because Verilator inlines a unit into one class
+whose header changes with most mutations, so ccache reuses only the
+objects of the Verilator runtime and of the testbench's own C++ files.
+Per row, ``test-seq`` took 263 CPU seconds, ``test-array`` 193 (284 to
+444 for the PE rows, 30 to 40 for the column-reduction rows, whose
+hierarchical blocks stay in the cache), ``test-ctrl`` 109,
+``test-acc`` 88, ``test-feed-large`` 75, ``test-vpu`` 63, ``test-sfu``
+62, ``test-sb`` 47, ``test-feed-small`` 43, ``test-spad`` 23 and
+``test-dma`` 15. ``run.py`` prints the wall and CPU seconds of every row.
+
+The small-build control testbench was built and run by hand with the
+flags of ``make test-ctrl``, its three seeds included, at three
+optimization levels of the fast code, with ccache off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fast code
+     - Build, CPU seconds
+     - Three seeds, CPU seconds
+   * - -O0
+     - 85
+     - 60
+   * - -O1
+     - 209
+     - 8
+   * - -Os
+     - 240
+     - 3
+
+The build outweighs the runs at every level, so the control testbench is
+compiled at -O0, which also suits its mutant copies. The elaboration
+checks the flat netlist once, where the script of ``syn/elab_flat.ys``
+flattened a design that read_slang had already flattened and ran the
+clean-up and the check a second time. The large top spent its last
+minutes in that second check before it was stopped.

@@ -88,14 +88,17 @@ make ci
 ```
 
 It runs the targets below side by side and prints when each one passed
-or failed. Coverage reads the data that the test runs write, so it runs
-in the same job as `make test`, after it, and is printed on its own line
-even when a test failed.
+or failed, with the wall time and the user and system CPU time that it
+took, which count every process its make waited for. Coverage reads the
+data that the test runs write, so it runs in the same job as `make test`,
+after it, and is printed on its own line even when a test failed. The
+last line of `.ci/run` gives the wall time and the CPU time of the whole
+run, the package step included.
 
 | Target | Checks |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds, and a check that every mutant row still finds its line |
-| `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets |
+| `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets, checked once on the flat netlist that read_slang returns |
 | `make test` | unit testbenches on both builds, small-build top-level tests |
 | `make coverage` | line and branch coverage of `rtl/` from the runs of `make test`, 90% of each, and every cover point of `dv/sva` hit (`dv/tests/README.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.csv`, each applied to a copy of the tree and run on the small build, and the equivalence proofs of the survivors that no test can catch (`dv/mutants/README.rst`) |
@@ -114,8 +117,11 @@ of Verilator and the copies that `make mutants` builds take their slots
 from the same make job server, the mutants at most half of them. The
 top level is the exception and compiles with four jobs of its own, because
 it is the longest build of `make test`. C++ objects go through ccache (`build/ccache`) when it is
-installed, so a mutant copy can reuse the objects of the files its change
-does not touch. Each testbench is built once per run. Every top-level test is its
+installed. A mutant copy reuses the objects of the Verilator runtime and of
+the testbench's own C++ files, but rarely those of the design, because
+Verilator inlines a unit's modules into one class whose header changes
+with most mutations. The control testbench is compiled at -O0, because
+its build costs far more than its runs (times in `doc/known_issues.rst`). Each testbench is built once per run. Every top-level test is its
 own make target, and `make test-top` fails on a failed or missing result.
 `.ci/run` calls make with `-k`, so one failure does not stop the other
 checks.
