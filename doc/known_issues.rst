@@ -1108,7 +1108,14 @@ optimization levels of the fast code, with ccache off.
      - 3
 
 The build outweighs the runs at every level, so the control testbench is
-compiled at -O0, which also suits its mutant copies. The elaboration
+compiled at -O0, which also suits its mutant copies. The sequencer
+testbench, whose generated C++ files reach 14 MB, is compiled at -O0 as
+well. Its small build took 98 user CPU seconds and its four seeds 25 at
+-O0 (``make test-seq`` with the optimization flags given on the command
+line), against about 190 and 8 at -O1 (half of ``make test-seq`` on both
+builds). The PE array testbench stays at -O1, because its small build
+and seeds took 237 user CPU seconds at -O0, more than the 215 of the
+whole of ``make test-array`` at -O1. The elaboration
 checks the flat netlist once, where the script of ``syn/elab_flat.ys``
 flattened a design that read_slang had already flattened and ran the
 clean-up and the check a second time. The large top spent its last

@@ -8,13 +8,17 @@ SEQ_UNIT_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/seq/seq.f dv/sva/
 SEQ_UNIT_DEPS := $(wildcard rtl/seq/* dv/sva/jm_seq* $(SEQ_UNIT_DIR)/*) rtl/jm_pkg.sv \
 	rtl/common/jm_fifo.sv dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv
 SEQ_SEEDS := 1 2 3 4
+
+# The testbench is compiled at -O0. Its small build took 98 user CPU seconds and its four seeds 25
+# at -O0, against about 190 and 8 at -O1.
+SEQ_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0
 COVERAGE_FILES += $(foreach build,$(BUILDS),$(foreach seed,$(SEQ_SEEDS),$(BUILD_DIR)/unit-seq-$(build)/seed$(seed).dat))
 
 $(BUILD_DIR)/unit-seq-large/Vtb_seq $(BUILD_DIR)/unit-seq-small/Vtb_seq: \
 		$(BUILD_DIR)/unit-seq-%/Vtb_seq: $(SEQ_UNIT_DEPS)
 	@mkdir -p $(@D)
 	@echo "test-seq $*: build"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --top-module tb_seq \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(SEQ_OPT_FLAGS) --binary --timing -Wno-fatal --top-module tb_seq \
 	  -GBUILD=$(build_value_$*) -Mdir $(@D) -o Vtb_seq $(SEQ_UNIT_SOURCES) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
