@@ -1071,6 +1071,13 @@ figures are upper bounds for an idle machine.
    * - Small top, instrumented build
      - ``make build/top-small/jm_top_tb``
      - 383
+   * - Small top, the tests of ``top_small.list`` on that build, with the
+       model's self-test and the result checks
+     - ``make test-top``
+     - 1,973
+   * - Sequencer, both builds
+     - ``make test-seq``
+     - 471, of which 16 in the runs
    * - Mutants, 81 rows, each copy built and run
      - ``make mutants-run``
      - 6,719
