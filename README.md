@@ -140,6 +140,9 @@ once covers all of them.
 The top-level part still checks the widths and connections of the
 column's ports. slang elaborates the whole large build, all 4,096 PEs
 included, in `make lint`. The small build is linted and elaborated whole.
+The elaboration of the large top takes over 7 GB, so on a shared machine
+`LARGE_JOB_WRAPPER` can name a command that it runs under, such as
+`flock` on a lock that other large jobs also take.
 
 `make test-<unit>` runs one unit testbench and `make test-top` the
 small-build top-level tests. `make coverage` runs `make test` and then
