@@ -943,7 +943,7 @@ Verification
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
        formal
-     - Not shown. The parts of ``make ci`` add up to more than 150 CPU
+     - Not shown. The parts of ``make ci`` add up to more than 200 CPU
        minutes on commit 471e8a8, above the 100 CPU minutes that would
        keep it within half an hour on 8 cores and an hour on 2 (CI time
        below).
@@ -1068,6 +1068,15 @@ figures are upper bounds for an idle machine.
    * - Scoreboard, dense and wide
      - ``make test-sb``
      - 179, of which 101 in the runs
+   * - Special-function unit, both lane counts (not the accuracy sweep)
+     - ``make test-sfu``
+     - 113, of which 14 in the runs
+   * - Scratchpad, two RAM shapes and both builds
+     - ``make test-spad``
+     - 127, of which 7 in the runs
+   * - Post-processor, its four testbenches
+     - ``make test-vpu``
+     - 181, of which 8 in the runs
    * - Small top, instrumented build
      - ``make build/top-small/jm_top_tb``
      - 383
@@ -1081,9 +1090,18 @@ figures are upper bounds for an idle machine.
    * - Mutants, 81 rows, each copy built and run
      - ``make mutants-run``
      - 6,719
+   * - Formal, the 13 SymbiYosys tasks
+     - ``make formal``
+     - 160
+   * - Total of the parts above
+     -
+     - 12,356 (206 minutes)
 
 
-The mutants take most of the run. Each row verilates and compiles its
+The equivalence proofs of ``make mutants-equiv``, the coverage merge of
+``make coverage-report`` and the accuracy sweep of ``make sfu-accuracy``
+were not measured, so the whole of ``make ci`` takes more than the
+total. The mutants take most of the run. Each row verilates and compiles its
 testbench again in full, because Verilator inlines a unit into one class
 whose header changes with most mutations, so ccache reuses only the
 objects of the Verilator runtime and of the testbench's own C++ files.
