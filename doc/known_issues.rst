@@ -943,8 +943,8 @@ Verification
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
        formal
-     - Not shown. The parts of ``make ci`` add up to more than 200 CPU
-       minutes on commit 471e8a8, above the 100 CPU minutes that would
+     - Not shown. The parts of ``make ci`` add up to 209 CPU minutes on
+       commit 471e8a8, above the 100 CPU minutes that would
        keep it within half an hour on 8 cores and an hour on 2 (CI time
        below).
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
@@ -1090,18 +1090,23 @@ figures are upper bounds for an idle machine.
    * - Mutants, 81 rows, each copy built and run
      - ``make mutants-run``
      - 6,719
+   * - Equivalence proofs of the survivors, 16 rows
+     - ``make mutants-equiv``
+     - 166
    * - Formal, the 13 SymbiYosys tasks
      - ``make formal``
      - 160
+   * - Coverage merge and report
+     - ``make coverage-report``
+     - 5
    * - Total of the parts above
      -
-     - 12,356 (206 minutes)
+     - 12,527 (209 minutes)
 
 
-The equivalence proofs of ``make mutants-equiv``, the coverage merge of
-``make coverage-report`` and the accuracy sweep of ``make sfu-accuracy``
-were not measured, so the whole of ``make ci`` takes more than the
-total. The mutants take most of the run. Each row verilates and compiles its
+The accuracy sweep of ``make sfu-accuracy`` was not measured, so the
+whole of ``make ci`` takes somewhat more than the total. The mutants
+take most of the run. Each row verilates and compiles its
 testbench again in full, because Verilator inlines a unit into one class
 whose header changes with most mutations, so ccache reuses only the
 objects of the Verilator runtime and of the testbench's own C++ files.

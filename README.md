@@ -177,7 +177,7 @@ packages.
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. Five units pass (registers, PE, reduction column, accumulator slice, CORDIC stage). The AXI master fails in clock tree synthesis, and the other units have no result yet (see Layout below). | `make pnr` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,185 of 3,223) and 97.9% of branches (1,841 of 1,880), all 151 cover points hit, commit 1bbf03b | `make coverage` in `.ci/run` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
-| `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes | not met. The parts of `make ci` took 206 CPU minutes on commit 471e8a8 without the equivalence proofs and the coverage merge, and a run within half an hour on 8 cores or an hour on 2 needs at most 100 (`doc/known_issues.rst`, CI time). `.ci/run` on 2 cores has not been run to its end since. | `.ci/run` and the make target of each part |
+| `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes | not met. The parts of `make ci` took 209 CPU minutes on commit 471e8a8 without the SFU accuracy sweep, and a run within half an hour on 8 cores or an hour on 2 needs at most 100 (`doc/known_issues.rst`, CI time). `.ci/run` on 2 cores has not been run to its end since. | `.ci/run` and the make target of each part |
 
 The utilization figures are ACTIVE divided by CYCLES from the block's
 counters. `make synth` and `make perf` run outside CI. The large build
