@@ -1090,7 +1090,7 @@ figures are upper bounds for an idle machine.
    * - Mutants, 81 rows, each copy built and run
      - ``make mutants-run``
      - 6,719
-   * - Equivalence proofs of the survivors, 16 rows
+   * - Equivalence proofs, the 16 rows of ``equivalent.csv``
      - ``make mutants-equiv``
      - 166
    * - Formal, the 13 SymbiYosys tasks
@@ -1150,3 +1150,15 @@ checks the flat netlist once, where the script of ``syn/elab_flat.ys``
 flattened a design that read_slang had already flattened and ran the
 clean-up and the check a second time. The large top spent its last
 minutes in that second check before it was stopped.
+
+``.ci/run`` on a fresh clone of commit 5f0ff6c (the control testbench at
+-O0 and the single elaboration check, the sequencer still at -O1), with
+an empty HOME, was started on 2 cores (``taskset -c 0,1``) of the loaded
+flow machine. Lint passed with 129 CPU seconds (87 user, 42 system) in
+958 s. Elaboration passed with 441 CPU seconds (389 user, 52 system)
+for all three parts, where the large top alone had taken more than 581
+before, and its 2,654 s of wall time include about 31 minutes of waiting
+for the machine's lock on large jobs. The run was stopped during
+``make test`` and ``make mutants`` without a result, so the CPU time of
+the whole run on these changes is not measured.
+
