@@ -1158,7 +1158,8 @@ flow machine. Lint passed with 129 CPU seconds (87 user, 42 system) in
 958 s. Elaboration passed with 441 CPU seconds (389 user, 52 system)
 for all three parts, where the large top alone had taken more than 581
 before, and its 2,654 s of wall time include about 31 minutes of waiting
-for the machine's lock on large jobs. The run was stopped during
-``make test`` and ``make mutants`` without a result, so the CPU time of
-the whole run on these changes is not measured.
+for the machine's lock on large jobs. The run was stopped after 64
+minutes, during ``make test`` and ``make mutants`` and before ``make
+formal`` had started, so the CPU time of the whole run on these changes
+is not measured.
 
