@@ -88,14 +88,17 @@ make ci
 ```
 
 It runs the targets below side by side and prints when each one passed
-or failed. Coverage reads the data that the test runs write, so it runs
-in the same job as `make test`, after it, and is printed on its own line
-even when a test failed.
+or failed, with the wall time and the user and system CPU time that it
+took, which count every process its make waited for. Coverage reads the
+data that the test runs write, so it runs in the same job as `make test`,
+after it, and is printed on its own line even when a test failed. The
+last line of `.ci/run` gives the wall time and the CPU time of the whole
+run, the package step included.
 
 | Target | Checks |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds, and a check that every mutant row still finds its line |
-| `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets |
+| `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets, checked once on the flat netlist that read_slang returns |
 | `make test` | unit testbenches on both builds, small-build top-level tests |
 | `make coverage` | line and branch coverage of `rtl/` from the runs of `make test`, 90% of each, and every cover point of `dv/sva` hit (`dv/tests/README.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.csv`, each applied to a copy of the tree and run on the small build, and the equivalence proofs of the survivors that no test can catch (`dv/mutants/README.rst`) |
@@ -114,8 +117,12 @@ of Verilator and the copies that `make mutants` builds take their slots
 from the same make job server, the mutants at most half of them. The
 top level is the exception and compiles with four jobs of its own, because
 it is the longest build of `make test`. C++ objects go through ccache (`build/ccache`) when it is
-installed, so a mutant copy can reuse the objects of the files its change
-does not touch. Each testbench is built once per run. Every top-level test is its
+installed. A mutant copy reuses the objects of the Verilator runtime and of
+the testbench's own C++ files, but rarely those of the design, because
+Verilator inlines a unit's modules into one class whose header changes
+with most mutations. The control and sequencer testbenches are compiled
+at -O0, because their builds cost far more than their runs (times in
+`doc/known_issues.rst`). Each testbench is built once per run. Every top-level test is its
 own make target, and `make test-top` fails on a failed or missing result.
 `.ci/run` calls make with `-k`, so one failure does not stop the other
 checks.
@@ -133,6 +140,9 @@ once covers all of them.
 The top-level part still checks the widths and connections of the
 column's ports. slang elaborates the whole large build, all 4,096 PEs
 included, in `make lint`. The small build is linted and elaborated whole.
+The elaboration of the large top takes over 7 GB, so on a shared machine
+`LARGE_JOB_WRAPPER` can name a command that it runs under, such as
+`flock` on a lock that other large jobs also take.
 
 `make test-<unit>` runs one unit testbench and `make test-top` the
 small-build top-level tests. `make coverage` runs `make test` and then
@@ -167,7 +177,7 @@ packages.
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. Five units pass (registers, PE, reduction column, accumulator slice, CORDIC stage). The AXI master fails in clock tree synthesis, and the other units have no result yet (see Layout below). | `make pnr` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,185 of 3,223) and 97.9% of branches (1,841 of 1,880), all 151 cover points hit, commit 1bbf03b | `make coverage` in `.ci/run` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
-| `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes | missed, passed in 4,136 s at commit 1bbf03b (lint 366 s, formal 535 s, elab 1,803 s, test 3,964 s, coverage 3,980 s, mutants 4,135 s), with `make test-top-large` running on the same machine | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes | not met. The parts of `make ci` took 209 CPU minutes on commit 471e8a8 without the SFU accuracy sweep, and a run within half an hour on 8 cores or an hour on 2 needs at most 100 (`doc/known_issues.rst`, CI time). `.ci/run` on 2 cores has not been run to its end since. | `.ci/run` and the make target of each part |
 
 The utilization figures are ACTIVE divided by CYCLES from the block's
 counters. `make synth` and `make perf` run outside CI. The large build
