@@ -59,26 +59,36 @@ def main():
         unit, _, design = block.partition(":")
         blocks.setdefault(top, []).append((unit, design))
 
-    rows = []
     results = {}
-    for unit in args.units:
-        report = read_report(args.dir / f"{unit}.sta")
-        results[unit] = report
-        rows.append((unit, report, report["cells"], report["area"], ""))
+    for name in args.units + args.tops:
+        results[name] = read_report(args.dir / f"{name}.sta")
 
-    for top in args.tops:
-        report = read_report(args.dir / f"{top}.sta")
-        cells = report["cells"]
-        area = report["area"]
-        notes = []
-        for unit, design in blocks.get(top, []):
-            count = report["blocks"].get(design, 0)
-            if count == 0:
-                fail(f"{top}: no instance of {design}")
-            cells += count * results[unit]["cells"]
-            area += count * results[unit]["area"]
-            notes.append(f"{count} {design}")
-        rows.append((top, report, cells, area, ", ".join(notes)))
+    # a block's cells and area include the blocks it reads as timing models
+    totals = {}
+
+    def total(name):
+        if name not in totals:
+            report = results[name]
+            cells = report["cells"]
+            area = report["area"]
+            notes = []
+            for unit, design in blocks.get(name, []):
+                if unit not in results:
+                    fail(f"{name}: block {unit} is not a unit of the run")
+                count = report["blocks"].get(design, 0)
+                if count == 0:
+                    fail(f"{name}: no instance of {design}")
+                unit_cells, unit_area, _ = total(unit)
+                cells += count * unit_cells
+                area += count * unit_area
+                notes.append(f"{count} {design}")
+            totals[name] = (cells, area, ", ".join(notes))
+        return totals[name]
+
+    rows = []
+    for name in args.units + args.tops:
+        cells, area, notes = total(name)
+        rows.append((name, results[name], cells, area, notes))
 
     print(f"synth: ASAP7 slow corner, clock {PERIOD_NS} ns")
     print(f"{'block':<20} {'slack ns':>9} {'cells':>10} {'area um2':>12}  worst path")

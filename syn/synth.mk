@@ -12,12 +12,9 @@ SYN_LIBERTY := $(addprefix $(SYN_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib
 	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	fakeram7_256x256.lib fakeregfile_128x64.lib)
-# the CORDIC stage joins once the special-function unit has a file list
-SYN_SFU_F := $(wildcard rtl/sfu/sfu.f)
-SYN_EXTRA_F := $(SYN_SFU_F) $(wildcard rtl/sb/sb.f)
 
 SYN_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/keep_units.tcl \
-	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f $(SYN_EXTRA_F))
+	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f)
 
 # blocks timed on their own, then as timing models inside the tops
 SYN_UNITS := pe fp32_add colred_col_large colred_col_small acc_slice_large acc_slice_small
@@ -35,22 +32,37 @@ syn_params_acc_slice_large := BUILD jm_pkg::JM_BUILD_LARGE
 syn_design_acc_slice_small := jm_acc_slice
 syn_params_acc_slice_small := BUILD jm_pkg::JM_BUILD_SMALL
 
-ifneq ($(SYN_SFU_F),)
-SYN_UNITS += cordic_stage sfu_lane
+SYN_UNITS += cordic_stage sfu_lane sb
 syn_design_cordic_stage := jm_sfu_stage
 syn_params_cordic_stage := ITERATION 1
 syn_design_sfu_lane := jm_sfu_lane
-endif
-
-ifneq ($(wildcard rtl/sb/sb.f),)
-SYN_UNITS += sb
 syn_design_sb := jm_sb
 syn_params_sb := ENTRIES jm_cmd_pkg::SB_ENTRIES RESERVED jm_cmd_pkg::SB_RESERVED \
 	REGION_W jm_cmd_pkg::REGION_W RELEASES jm_cmd_pkg::SB_RELEASE_PORTS
-endif
+
+# the feeder's flop buffers and the post-processor are blocks of the tops, each
+# mapped once, because ABC took hours over them inside the large top
+SYN_UNITS += feed_tpose_large feed_tpose_small feed_wtcol_large feed_wtcol_small
+syn_design_feed_tpose_large := jm_feed_tpose
+syn_params_feed_tpose_large := BUILD jm_pkg::JM_BUILD_LARGE
+syn_design_feed_tpose_small := jm_feed_tpose
+syn_params_feed_tpose_small := BUILD jm_pkg::JM_BUILD_SMALL
+syn_design_feed_wtcol_large := jm_feed_wtcol
+syn_params_feed_wtcol_large := BUILD jm_pkg::JM_BUILD_LARGE
+syn_design_feed_wtcol_small := jm_feed_wtcol
+syn_params_feed_wtcol_small := BUILD jm_pkg::JM_BUILD_SMALL
+
+# a post-processor reads its special-function lanes as timing models, like a top
+SYN_UNITS += vpu_large vpu_small
+syn_design_vpu_large := jm_vpu
+syn_params_vpu_large := BUILD jm_pkg::JM_BUILD_LARGE
+syn_design_vpu_small := jm_vpu
+syn_params_vpu_small := BUILD jm_pkg::JM_BUILD_SMALL
+syn_blocks_vpu_large := sfu_lane:jm_sfu_lane
+syn_blocks_vpu_small := sfu_lane:jm_sfu_lane
 
 # units that the tops synthesize as ordinary logic, timed alone with the SDC on every port
-SYN_UNITS += cmd_small cmd_large seq_small seq_large dma_small feed_small
+SYN_UNITS += cmd_small cmd_large seq_small seq_large dma_small dma_large feed_small feed_large
 syn_design_cmd_small := jm_cmd
 syn_params_cmd_small := BUILD jm_pkg::JM_BUILD_SMALL
 syn_design_cmd_large := jm_cmd
@@ -61,36 +73,27 @@ syn_design_seq_large := jm_seq
 syn_params_seq_large := BUILD jm_pkg::JM_BUILD_LARGE
 syn_design_dma_small := jm_dma
 syn_params_dma_small := BUILD jm_pkg::JM_BUILD_SMALL
+syn_design_dma_large := jm_dma
+syn_params_dma_large := BUILD jm_pkg::JM_BUILD_LARGE
 syn_design_feed_small := jm_feed
 syn_params_feed_small := BUILD jm_pkg::JM_BUILD_SMALL
+syn_design_feed_large := jm_feed
+syn_params_feed_large := BUILD jm_pkg::JM_BUILD_LARGE
+syn_blocks_feed_small := feed_tpose_small:jm_feed_tpose feed_wtcol_small:jm_feed_wtcol
+syn_blocks_feed_large := feed_tpose_large:jm_feed_tpose feed_wtcol_large:jm_feed_wtcol
 
-# a lane holds 73 CORDIC stages, which ABC maps one at a time, and the feeder's flop
-# buffers are mapped apart from its walkers
-SYN_KEEP := $(SYN_TOPS) sfu_lane feed_small
+# a lane holds 73 CORDIC stages, which ABC maps one at a time, and the feeder and
+# the post-processor map their submodules one at a time too
+SYN_KEEP := $(SYN_TOPS) sfu_lane feed_small feed_large vpu_small vpu_large
 
-syn_blocks_large := pe:jm_pe colred_col_large:jm_colred_col acc_slice_large:jm_acc_slice
-syn_blocks_small := pe:jm_pe colred_col_small:jm_colred_col acc_slice_small:jm_acc_slice
+syn_blocks_top_large := pe:jm_pe colred_col_large:jm_colred_col acc_slice_large:jm_acc_slice \
+	feed_tpose_large:jm_feed_tpose feed_wtcol_large:jm_feed_wtcol vpu_large:jm_vpu
+syn_blocks_top_small := pe:jm_pe colred_col_small:jm_colred_col acc_slice_small:jm_acc_slice \
+	feed_tpose_small:jm_feed_tpose feed_wtcol_small:jm_feed_wtcol vpu_small:jm_vpu
 syn_design_top_large := jm_mxu_top
 syn_params_top_large := BUILD jm_pkg::JM_BUILD_LARGE
 syn_design_top_small := jm_mxu_top
 syn_params_top_small := BUILD jm_pkg::JM_BUILD_SMALL
-ifneq ($(SYN_SFU_F),)
-ifneq ($(shell grep -l "^ *jm_sfu " rtl/vpu/jm_vpu.sv),)
-syn_blocks_large += sfu_lane:jm_sfu_lane
-syn_blocks_small += sfu_lane:jm_sfu_lane
-endif
-endif
-# the post-processor alone reads its special-function lanes as timing models, like a top
-ifneq ($(filter sfu_lane:jm_sfu_lane,$(syn_blocks_small)),)
-SYN_UNITS += vpu_small
-SYN_KEEP += vpu_small
-syn_design_vpu_small := jm_vpu
-syn_params_vpu_small := BUILD jm_pkg::JM_BUILD_SMALL
-syn_blocks_vpu_small := sfu_lane:jm_sfu_lane
-endif
-
-syn_blocks_top_large := $(syn_blocks_large)
-syn_blocks_top_small := $(syn_blocks_small)
 
 syn_block_units = $(foreach block,$(syn_blocks_$(1)),$(word 1,$(subst :, ,$(block))))
 syn_block_designs = $(foreach block,$(syn_blocks_$(1)),$(word 2,$(subst :, ,$(block))))
@@ -101,7 +104,9 @@ syn_block_designs = $(foreach block,$(syn_blocks_$(1)),$(word 2,$(subst :, ,$(bl
 synth: $(foreach top,$(SYN_TOPS),$(SYN_DIR)/$(top).v) \
 		$(foreach name,$(SYN_UNITS) $(SYN_TOPS),$(SYN_DIR)/$(name).sta)
 	@python3 syn/report.py --dir $(SYN_DIR) --units $(SYN_UNITS) --tops $(SYN_TOPS) \
-	  $(foreach top,$(SYN_TOPS),$(foreach block,$(syn_blocks_$(top)),--block $(top)=$(block)))
+	  $(foreach name,$(SYN_UNITS) $(SYN_TOPS),$(foreach block,$(syn_blocks_$(name)),--block $(name)=$(block)))
+
+# wall time and peak memory of every run go to <name>.flow.time and <name>.sta.time
 
 # the flow runs as a separate make, so this make's variables must not leak into it.
 # It stops at the netlist, because its database step cannot read the parameter lists
@@ -109,14 +114,14 @@ synth: $(foreach top,$(SYN_TOPS),$(SYN_DIR)/$(top).v) \
 syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) JM_VARIANT=$(1) \
 	JM_DESIGN=$(syn_design_$(1)) JM_PARAMS="$(syn_params_$(1))" \
-	JM_BLACKBOXES="$(call syn_block_designs,$(1))" JM_EXTRA_F="$(SYN_EXTRA_F)" \
+	JM_BLACKBOXES="$(call syn_block_designs,$(1))" \
 	JM_KEEP_UNITS=$(if $(filter $(1),$(SYN_KEEP)),1,0) $(SYN_RESULTS)/$(1)/1_2_yosys.v
 
 syn_netlist_rule = \
 	@mkdir -p $(SYN_DIR); \
 	echo "synth $*: yosys"; \
 	rm -rf $(SYN_RESULTS)/$* $(SYN_REPORTS)/$* $(SYN_WORK)/logs/asap7/jm_mxu/$*; \
-	$(call syn_flow,$*) > $(SYN_DIR)/$*.flow.log 2>&1 || { tail -30 $(SYN_DIR)/$*.flow.log; exit 1; }; \
+	/usr/bin/time -v -o $(SYN_DIR)/$*.flow.time $(call syn_flow,$*) > $(SYN_DIR)/$*.flow.log 2>&1 || { tail -30 $(SYN_DIR)/$*.flow.log; exit 1; }; \
 	python3 syn/strip_params.py $(SYN_RESULTS)/$*/1_2_yosys.v $@ $(call syn_block_designs,$*)
 
 syn_sta_rule = \
@@ -124,7 +129,7 @@ syn_sta_rule = \
 	JM_LIBERTY="$(SYN_LIBERTY) $(2)" JM_NETLIST=$< JM_DESIGN=$(syn_design_$*) \
 	  JM_BLOCKS="$(call syn_block_designs,$*)" \
 	  JM_SDC=syn/jm_mxu.sdc JM_REPORT=$(SYN_DIR)/$*.sta.tmp JM_PATHS=$(SYN_DIR)/$*.paths \
-	  JM_MODEL=$(1) $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/$*.sta.log 2>&1 || \
+	  JM_MODEL=$(1) /usr/bin/time -v -o $(SYN_DIR)/$*.sta.time $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/$*.sta.log 2>&1 || \
 	  { tail -30 $(SYN_DIR)/$*.sta.log; exit 1; }; \
 	mv $(SYN_DIR)/$*.sta.tmp $@
 
