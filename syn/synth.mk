@@ -82,6 +82,11 @@ syn_params_feed_large := BUILD jm_pkg::JM_BUILD_LARGE
 syn_blocks_feed_small := feed_tpose_small:jm_feed_tpose feed_wtcol_small:jm_feed_wtcol
 syn_blocks_feed_large := feed_tpose_large:jm_feed_tpose feed_wtcol_large:jm_feed_wtcol
 
+# The buffers are flops behind one wide read multiplexer. ABC's speed script, five
+# rounds of restructuring, had not mapped the large transpose after 35 minutes on a
+# loaded machine, so the buffers take the area script, a single mapping pass.
+SYN_ABC_AREA := feed_tpose_large feed_tpose_small feed_wtcol_large feed_wtcol_small
+
 # a lane holds 73 CORDIC stages, which ABC maps one at a time, and the feeder and
 # the post-processor map their submodules one at a time too
 SYN_KEEP := $(SYN_TOPS) sfu_lane feed_small feed_large vpu_small vpu_large
@@ -115,7 +120,8 @@ syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) JM_VARIANT=$(1) \
 	JM_DESIGN=$(syn_design_$(1)) JM_PARAMS="$(syn_params_$(1))" \
 	JM_BLACKBOXES="$(call syn_block_designs,$(1))" \
-	JM_KEEP_UNITS=$(if $(filter $(1),$(SYN_KEEP)),1,0) $(SYN_RESULTS)/$(1)/1_2_yosys.v
+	JM_KEEP_UNITS=$(if $(filter $(1),$(SYN_KEEP)),1,0) \
+	ABC_AREA=$(if $(filter $(1),$(SYN_ABC_AREA)),1,0) $(SYN_RESULTS)/$(1)/1_2_yosys.v
 
 syn_netlist_rule = \
 	@mkdir -p $(SYN_DIR); \
