@@ -170,11 +170,6 @@ Limits of what is built
        race that the wait closes was found on the large build
        (``random_ring_errors``, seed 2323) and exists on the small build
        with a 16-cycle window.
-   * - The accumulator's drain relies on the register-file macro holding
-       its read data until the next read.
-     - The simulation model of fakeregfile_128x64 in ``dv/models`` holds
-       it. This must be confirmed against the macro's Liberty timing
-       before sign-off.
    * - The feeder must keep three spacing rules for small-build FP8 split
        rows, which ``jm_pe_array_chk`` asserts.
      - The split mode uses a shorter weight skew for columns 8 to 15. The
@@ -806,7 +801,14 @@ Verification
        shared job server whenever MAKEFLAGS names one. CI has not been
        timed on an idle machine with coverage and formal.
    * - ``make coverage-large``
-     - Not run.
+     - Not run. It needs the small build's report of the same sources in
+       ``build/coverage`` (``make coverage`` or ``make ci``) to find the
+       lines that only the large build has. That report and its own write
+       the SHA-256 of every file of ``rtl/`` when they run, not when the
+       testbenches were built, so a coverage file left from a build of
+       other sources is not detected by the comparison. Both reports
+       therefore rely on a run that removed the old files first, which
+       ``make coverage`` and ``make coverage-large`` do.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
      - B in the scratchpad takes one line per K row, so the largest K that
        fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and
@@ -949,6 +951,22 @@ Verification
        one's rate is the test's own. ``dma_load_stream_64k`` on the small
        build compares only the last four of its eight loads with the
        model.
+   * - CYCLES_HI and ACTIVE_HI latch at the top level
+     - ``ctl_reg_responses`` reads each HI half after its LO half, but
+       the counts stay below 2^32, so HI is always 0 there. A LO wrap
+       between the LO and the HI read would take 2^32 busy cycles, and
+       the testbench cannot preset the counters, so the latch of a
+       non-zero upper half is not checked at the top level.
+   * - SEM write in the cycle of a signal add
+     - The add is not visible at the ports. ``ctl_sem_same_cycle`` sweeps
+       the write over every cycle offset across the add with fixed
+       timing, so one offset meets it, and checks that SEM ends as the
+       sum or the written value. A same-cycle write that loses the add
+       looks like a write one cycle after it and is not caught.
+   * - ERR registers after an abort during an error drain
+     - The specification sets them at the halt, and the abort prevents the
+       halt. ``ctl_abort_halt_drain`` accepts ERR_CAUSE 0 or the cause of
+       the failing command and does not read ERR_INDEX or ERR_ADDR.
    * - Target
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
