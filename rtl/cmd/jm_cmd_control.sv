@@ -108,22 +108,46 @@ module jm_cmd_control
   end
 
   // stop point, the oldest failing command
+  // Every candidate's age is compared with every other one in parallel, so that a late
+  // completion port does not pass a chain of comparisons. Equal ages are the same id.
+  localparam int unsigned STOP_CANDIDATES = CMD_ENGINES + 2;
+  localparam int unsigned STOP_HELD = STOP_CANDIDATES - 1;
+
   logic stop_event;
-  logic [CMD_ID_W-1:0] stop_event_id;
+  logic [STOP_CANDIDATES-1:0] stop_valid;
+  logic [STOP_CANDIDATES-1:0][CMD_ID_W-1:0] stop_candidate_id;
+  logic [STOP_CANDIDATES-1:0][CMD_ID_W-1:0] stop_candidate_age;
+  logic [STOP_CANDIDATES-1:0] stop_oldest;
+  logic [CMD_ID_W-1:0] stop_next_id;
 
   always_comb begin
-    stop_event = fail_dispatch || sig_failed;
-    stop_event_id = rq_wr;
+    stop_valid[0] = fail_dispatch || sig_failed;
+    stop_candidate_id[0] = rq_wr;
     for (int e = 0; e < CMD_ENGINES; e++) begin
-      if (done_valid[e] && done[e].error && (!stop_event || age(
-              done[e].job.id, rq_rd
-          ) < age(
-              stop_event_id, rq_rd
-          ))) begin
-        stop_event = 1'b1;
-        stop_event_id = done[e].job.id;
+      stop_valid[e+1] = done_valid[e] && done[e].error;
+      stop_candidate_id[e+1] = done[e].job.id;
+    end
+    stop_valid[STOP_HELD] = stop_q;
+    stop_candidate_id[STOP_HELD] = stop_id_q;
+
+    for (int k = 0; k < STOP_CANDIDATES; k++) begin
+      stop_candidate_age[k] = age(stop_candidate_id[k], rq_rd);
+    end
+
+    stop_next_id = '0;
+    for (int k = 0; k < STOP_CANDIDATES; k++) begin
+      stop_oldest[k] = stop_valid[k];
+      for (int j = 0; j < STOP_CANDIDATES; j++) begin
+        if (j != k && stop_valid[j] && (stop_candidate_age[j] < stop_candidate_age[k])) begin
+          stop_oldest[k] = 1'b0;
+        end
+      end
+      if (stop_oldest[k]) begin
+        stop_next_id = stop_next_id | stop_candidate_id[k];
       end
     end
+
+    stop_event = |stop_valid[STOP_HELD-1:0];
   end
 
   // semaphores
@@ -244,9 +268,7 @@ module jm_cmd_control
         if (!stop_q) begin
           sweep_end_q <= ctrl.tail;
         end
-        if (!stop_q || age(stop_event_id, rq_rd) < age(stop_id_q, rq_rd)) begin
-          stop_id_q <= stop_event_id;
-        end
+        stop_id_q <= stop_next_id;
       end
 
       // record writes
