@@ -22,8 +22,6 @@ pnr_params_sb := ENTRIES jm_cmd_pkg::SB_ENTRIES RESERVED jm_cmd_pkg::SB_RESERVED
 	RELEASES jm_cmd_pkg::SB_RELEASE_PORTS
 pnr_design_axi_mst := jm_axi_mst
 pnr_params_axi_mst := $(PNR_SMALL)
-# the register slices take about 900 of the AXI master's inputs straight into flops
-pnr_flow_axi_mst := PRE_CTS_TCL=$(abspath syn/pnr_hold.tcl) JM_HOLD_BUFFER_PERCENT=50
 pnr_design_pe := jm_pe
 pnr_params_pe := FP4_LANE 0
 pnr_design_colred_col := jm_colred_col
@@ -76,12 +74,16 @@ pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW
 	POST_FINAL_REPORT_TCL=$(abspath syn/pnr_corners.tcl) $(pnr_flow_$(1)) \
 	$(PNR_RESULTS)/$(1)/5_route.odb $(PNR_LOGS)/$(1)/6_report.log $(PNR_RESULTS)/$(1)/6_final.sdc
 
-$(PNR_DIR)/axi_mst.done: syn/pnr_hold.tcl
-
 $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit).done): $(PNR_DIR)/%.done: $(PNR_SOURCES)
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr $*: $(pnr_design_$*) $(pnr_params_$*)"
 	@rm -rf $(PNR_RESULTS)/$* $(PNR_REPORTS)/$* $(PNR_LOGS)/$* $(PNR_WORK)/objects/asap7/jm_mxu/$*
-	@$(call pnr_flow,$*) > $(PNR_DIR)/$*.flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*.flow.log; exit 1; }
+	@rm -f $(PNR_DIR)/$*.time
 	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn ':!*.rst' || echo modified; } | \
-	  paste -sd ' ' > $@
+	  paste -sd ' ' > $(PNR_DIR)/$*.commit
+	@start=$$(date +%s); \
+	  $(call pnr_flow,$*) > $(PNR_DIR)/$*.flow.log 2>&1; status=$$?; \
+	  echo "wall_s $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$*.time; \
+	  echo "threads $(PNR_CORES)" >> $(PNR_DIR)/$*.time; \
+	  if [ $$status -ne 0 ]; then tail -30 $(PNR_DIR)/$*.flow.log; exit 1; fi
+	@mv $(PNR_DIR)/$*.commit $@
