@@ -11,9 +11,16 @@ PNR_CORES ?= 2
 PNR_SMALL := BUILD jm_pkg::JM_BUILD_SMALL
 PNR_LARGE := BUILD jm_pkg::JM_BUILD_LARGE
 
-PNR_UNITS := regs sb axi_mst pe colred_col cordic_stage acc_slice cmd dma seq feed spad \
-	pe_col colred_col_large acc_slice_large
+# whole units first, then the parts of the units past 40,000 cells
+PNR_UNITS := regs sb axi_mst axi_mst_large seq seq_large \
+	dma_rd dma_wr dma_rd_large dma_wr_large \
+	cmd_fetch cmd_decode cmd_control cmd_write cmd_retire cmd_ranges cmd_queue \
+	feed_walk feed_reader feed_pick feed_launch feed_skew feed_wt feed_tpose feed_wtcol \
+	spad pe pe_col colred_col colred_col_large acc_slice acc_slice_large \
+	vpu_intake vpu_vec vpu_src vpu_rd vpu_issue vpu_lane_in vpu_lanes_out vpu_out \
+	sfu_reduce sfu_operands cordic_stage sfu_round
 
+# units of up to 40,000 cells, whole
 pnr_design_regs := jm_regs
 pnr_params_regs := $(PNR_SMALL)
 pnr_design_sb := jm_sb
@@ -22,30 +29,97 @@ pnr_params_sb := ENTRIES jm_cmd_pkg::SB_ENTRIES RESERVED jm_cmd_pkg::SB_RESERVED
 	RELEASES jm_cmd_pkg::SB_RELEASE_PORTS
 pnr_design_axi_mst := jm_axi_mst
 pnr_params_axi_mst := $(PNR_SMALL)
-pnr_design_pe := jm_pe
-pnr_params_pe := FP4_LANE 0
-pnr_design_colred_col := jm_colred_col
-pnr_params_colred_col := $(PNR_SMALL) COL 0
-pnr_design_cordic_stage := jm_sfu_stage
-pnr_params_cordic_stage := ITERATION 1
-pnr_design_acc_slice := jm_acc_slice
-pnr_params_acc_slice := $(PNR_SMALL)
-pnr_design_cmd := jm_cmd
-pnr_params_cmd := $(PNR_SMALL)
-pnr_design_dma := jm_dma
-pnr_params_dma := $(PNR_SMALL)
+pnr_design_axi_mst_large := jm_axi_mst
+pnr_params_axi_mst_large := $(PNR_LARGE)
 pnr_design_seq := jm_seq
 pnr_params_seq := $(PNR_SMALL)
-pnr_design_feed := jm_feed
-pnr_params_feed := $(PNR_SMALL)
+pnr_design_seq_large := jm_seq
+pnr_params_seq_large := $(PNR_LARGE)
 pnr_design_spad := jm_spad
 pnr_params_spad := $(PNR_SMALL)
+
+# DMA, its read and write engines
+pnr_design_dma_rd := jm_dma_rd
+pnr_params_dma_rd := $(PNR_SMALL)
+pnr_design_dma_wr := jm_dma_wr
+pnr_params_dma_wr := $(PNR_SMALL)
+pnr_design_dma_rd_large := jm_dma_rd
+pnr_params_dma_rd_large := $(PNR_LARGE)
+pnr_design_dma_wr_large := jm_dma_wr
+pnr_params_dma_wr_large := $(PNR_LARGE)
+
+# command processor, by file. The queue row is the DMA queue, the default type of
+# jm_cmd_queue, because a type parameter cannot be set from the flow
+pnr_design_cmd_fetch := jm_cmd_fetch
+pnr_params_cmd_fetch := $(PNR_SMALL)
+pnr_design_cmd_decode := jm_cmd_decode
+pnr_params_cmd_decode := $(PNR_SMALL)
+pnr_design_cmd_control := jm_cmd_control
+pnr_design_cmd_write := jm_cmd_write
+pnr_params_cmd_write := $(PNR_SMALL)
+pnr_design_cmd_retire := jm_cmd_retire
+pnr_design_cmd_ranges := jm_cmd_ranges
+pnr_design_cmd_queue := jm_cmd_queue
+pnr_params_cmd_queue := DEPTH jm_cmd_pkg::DMA_QUEUE_DEPTH
+
+# feeder, by file. One walker and one reader stand for the three of each
+pnr_design_feed_walk := jm_feed_walk
+pnr_params_feed_walk := $(PNR_SMALL)
+pnr_design_feed_reader := jm_feed_reader
+pnr_params_feed_reader := $(PNR_SMALL) DEPTH 8
+pnr_design_feed_pick := jm_feed_pick
+pnr_params_feed_pick := $(PNR_SMALL)
+pnr_design_feed_launch := jm_feed_launch
+pnr_params_feed_launch := $(PNR_SMALL)
+pnr_design_feed_skew := jm_feed_skew
+pnr_params_feed_skew := $(PNR_SMALL)
+pnr_design_feed_wt := jm_feed_wt
+pnr_params_feed_wt := $(PNR_SMALL)
+pnr_design_feed_tpose := jm_feed_tpose
+pnr_params_feed_tpose := $(PNR_SMALL)
+pnr_design_feed_wtcol := jm_feed_wtcol
+pnr_params_feed_wtcol := $(PNR_SMALL)
+
+# arrays, one of their repeated parts
+pnr_design_pe := jm_pe
+pnr_params_pe := FP4_LANE 0
 pnr_design_pe_col := jm_pe_col
 pnr_params_pe_col := $(PNR_SMALL)
+pnr_design_colred_col := jm_colred_col
+pnr_params_colred_col := $(PNR_SMALL) COL 0
 pnr_design_colred_col_large := jm_colred_col
 pnr_params_colred_col_large := $(PNR_LARGE) COL 0
+pnr_design_acc_slice := jm_acc_slice
+pnr_params_acc_slice := $(PNR_SMALL)
 pnr_design_acc_slice_large := jm_acc_slice
 pnr_params_acc_slice_large := $(PNR_LARGE)
+
+# post-processor outside its special-function lanes, with the parameters that the
+# small build's jm_vpu passes down (16 columns, 4 lanes, 32-byte lines of a 256 KiB
+# scratchpad). One input lane stands for the four
+pnr_vpu_lines := LANES 4 LINE_BYTES 32 LINE_ADDR_W 13
+pnr_design_vpu_intake := jm_vpu_intake
+pnr_params_vpu_intake := $(PNR_SMALL)
+pnr_design_vpu_vec := jm_vpu_vec
+pnr_params_vpu_vec := COLS 16 $(pnr_vpu_lines)
+pnr_design_vpu_src := jm_vpu_src
+pnr_params_vpu_src := $(pnr_vpu_lines) HOLD_LINES jm_vpu_pkg::HOLD_LINES
+pnr_design_vpu_rd := jm_vpu_rd
+pnr_params_vpu_rd := $(PNR_SMALL)
+pnr_design_vpu_issue := jm_vpu_issue
+pnr_params_vpu_issue := $(PNR_SMALL)
+pnr_design_vpu_lane_in := jm_vpu_lane_in
+pnr_design_vpu_lanes_out := jm_vpu_lanes_out
+pnr_params_vpu_lanes_out := $(PNR_SMALL)
+pnr_design_vpu_out := jm_vpu_out
+pnr_params_vpu_out := $(pnr_vpu_lines) SLOT_BITS 3 BEAT_DEPTH jm_vpu_pkg::BEAT_DEPTH
+
+# special-function lane, by part. One CORDIC stage stands for the 73
+pnr_design_sfu_reduce := jm_sfu_reduce
+pnr_design_sfu_operands := jm_sfu_operands
+pnr_design_cordic_stage := jm_sfu_stage
+pnr_params_cordic_stage := ITERATION 1
+pnr_design_sfu_round := jm_sfu_round
 
 PNR_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/pnr_corners.tcl \
 	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f)

@@ -7,6 +7,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
+PEAK = re.compile(r"^Elapsed time: .* Peak memory: (\d+)KB\.$", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -62,17 +63,52 @@ def read_route_log(path):
     return int(counts[-1])
 
 
+def read_time(path):
+    if not path.is_file():
+        raise ReportError(f"missing run time {path}")
+    fields = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) != 2 or words[0] not in ("wall_s", "threads") or not words[1].isdigit():
+            raise ReportError(f"{path}: unparsed line {line}")
+        fields[words[0]] = int(words[1])
+    for key in ("wall_s", "threads"):
+        if key not in fields:
+            raise ReportError(f"{path}: no {key} line")
+    return fields
+
+
+# largest process of every flow step, each step's log ends with its own figure
+def read_peak(logs):
+    peaks = []
+    for log in sorted(logs.glob("*.log")):
+        peaks += [int(kb) for kb in PEAK.findall(log.read_text(errors="replace"))]
+    if not peaks:
+        raise ReportError(f"no peak memory in {logs}")
+    return max(peaks) / 1024 / 1024
+
+
+def run_text(root, unit):
+    time = read_time(root / f"{unit}.time")
+    peak = read_peak(root / "flow/logs/asap7/jm_mxu" / unit)
+    return f"{time['wall_s'] / 60:.0f} min, {time['threads']} threads, {peak:.1f} GB"
+
+
 def read_unit(root, unit):
     done = root / f"{unit}.done"
     if not done.is_file():
         if (root / f"{unit}.flow.log").is_file():
-            raise ReportError(f"flow failed or unfinished, see {root / unit}.flow.log")
+            try:
+                run = run_text(root, unit)
+            except ReportError:
+                run = "unfinished"
+            raise ReportError(f"flow failed or unfinished ({run}), see {root / unit}.flow.log")
         raise ReportError("not run")
     commit = done.read_text().strip()
     flow = root / "flow"
     paths, fields = read_corners(flow / "reports/asap7/jm_mxu" / unit / "6_corners.rpt")
     drc = read_route_log(flow / "logs/asap7/jm_mxu" / unit / "5_2_route.log")
-    return commit, paths, fields, drc
+    return commit, paths, fields, drc, run_text(root, unit)
 
 
 def slack_text(path):
@@ -89,13 +125,13 @@ def main():
     print("pnr: ASAP7, clock 2.08 ns, worst slack in ns per corner")
     print(f"{'unit':<18} {'commit':<14} {'cells':>7} {'macros':>6} {'area um2':>9} "
           + " ".join(f"{name:>9}" for name in columns)
-          + f" {'unrouted':>8} {'drc':>5}  result")
+          + f" {'unrouted':>8} {'drc':>5}  result  run")
 
     failing = []
     details = []
     for unit in args.units:
         try:
-            commit, paths, fields, drc = read_unit(args.dir, unit)
+            commit, paths, fields, drc, run = read_unit(args.dir, unit)
         except ReportError as error:
             print(f"{unit:<18} {str(error)}")
             failing.append(unit)
@@ -106,7 +142,7 @@ def main():
         print(f"{unit:<18} {commit:<14} {fields['cells']:>7} {fields['macros']:>6} "
               f"{fields['cell_area_um2']:>9.0f} "
               + " ".join(f"{slack_text(path):>9}" for path in slacks)
-              + f" {fields['unrouted']:>8} {drc:>5}  {'pass' if passed else 'fail'}")
+              + f" {fields['unrouted']:>8} {drc:>5}  {'pass' if passed else 'fail':<6}  {run}")
         if not passed:
             failing.append(unit)
         for name, path in zip(columns, slacks):
