@@ -21,6 +21,15 @@ foreach corner $::env(CORNERS) {
   puts $report "hold $corner [worst_path $corner min]"
 }
 
+# the worst paths in full, with the cell of every stage
+set paths_file $::env(REPORTS_DIR)/6_corners_paths.rpt
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -corner $corner -group_path_count 3 \
+      -fields {slew cap input_pins} -digits 1 >> $paths_file
+  }
+}
+
 # signal nets without a wire
 set block [ord::get_db_block]
 set nets 0
