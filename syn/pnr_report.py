@@ -7,6 +7,8 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
+SYNTH_CELLS = re.compile(r"^\s+(\d+)\s+[\d.]+\s+cells$", re.MULTILINE)
+HOLD_BUFFERS = re.compile(r"Inserted (\d+) hold buffers")
 PEAK = re.compile(r"^Elapsed time: .* Peak memory: (\d+)KB\.$", re.MULTILINE)
 
 
@@ -88,10 +90,35 @@ def read_peak(logs):
     return max(peaks) / 1024 / 1024
 
 
-def run_text(root, unit):
+def read_synth_cells(path):
+    if not path.is_file():
+        raise ReportError(f"missing synthesis report {path}")
+    counts = SYNTH_CELLS.findall(path.read_text())
+    if not counts:
+        raise ReportError(f"{path}: no cell count")
+    return int(counts[0])
+
+
+# hold repair runs after clock tree synthesis and again after global routing
+def read_hold_buffers(logs):
+    total = 0
+    for step in ("4_1_cts.log", "5_1_grt.log"):
+        log = logs / step
+        if not log.is_file():
+            raise ReportError(f"missing log {log}")
+        total += sum(int(count) for count in HOLD_BUFFERS.findall(log.read_text()))
+    return total
+
+
+def run_text(root, unit, routed=True):
+    logs = root / "flow/logs/asap7/jm_mxu" / unit
     time = read_time(root / f"{unit}.time")
-    peak = read_peak(root / "flow/logs/asap7/jm_mxu" / unit)
-    return f"{time['wall_s'] / 60:.0f} min, {time['threads']} threads, {peak:.1f} GB"
+    peak = read_peak(logs)
+    text = f"{time['wall_s'] / 60:.0f} min, {time['threads']} threads, {peak:.1f} GB"
+    if routed:
+        synth = read_synth_cells(root / "flow/reports/asap7/jm_mxu" / unit / "synth_stat.txt")
+        text += f", {synth} cells synthesized, {read_hold_buffers(logs)} hold buffers"
+    return text
 
 
 def read_unit(root, unit):
@@ -99,7 +126,7 @@ def read_unit(root, unit):
     if not done.is_file():
         if (root / f"{unit}.flow.log").is_file():
             try:
-                run = run_text(root, unit)
+                run = run_text(root, unit, routed=False)
             except ReportError:
                 run = "unfinished"
             raise ReportError(f"flow failed or unfinished ({run}), see {root / unit}.flow.log")
