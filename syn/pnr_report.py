@@ -126,10 +126,10 @@ def read_unit(root, unit):
     if not done.is_file():
         if (root / f"{unit}.flow.log").is_file():
             try:
-                run = run_text(root, unit, routed=False)
+                run = f"flow failed ({run_text(root, unit, routed=False)})"
             except ReportError:
-                run = "unfinished"
-            raise ReportError(f"flow failed or unfinished ({run}), see {root / unit}.flow.log")
+                run = "flow unfinished or stopped"
+            raise ReportError(f"{run}, see {root / unit}.flow.log")
         raise ReportError("not run")
     commit = done.read_text().strip()
     flow = root / "flow"
