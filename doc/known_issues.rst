@@ -626,70 +626,48 @@ netlist because the columns are black boxes there.
 Layout
 ------
 
-``make pnr`` (outside CI, see ``syn/README.rst``) lays out one unit at a
-time and passes a unit when every net is routed, the detailed router
+``make pnr`` (outside CI, see ``syn/README.rst``) lays out one row at a
+time and passes a row when every net is routed, the detailed router
 leaves no violation, and no setup, hold, recovery or removal slack is
-negative at the WC or the BC corner. Not every unit has been laid out.
-The units below have no result. ``make pnr`` prints a unit of its list
-that has no report as not run, and fails.
+negative at the WC or the BC corner. Not every row has a result, so
+``make pnr`` fails. It prints a row without a report as not run, and
+a row whose flow stopped as failed. The rows below do not pass or have
+no result.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Row
      - State
-   * - ``axi_mst``
-     - Fails. The flow stops in clock tree synthesis with
-       ``RSZ-0060`` (maximum buffer count reached) and leaves no routed
-       result. The register slices (``jm_axi_slice``) capture about 900
-       inputs directly in flops, ``m_axi_rdata`` and the other AXI
-       channels among them. With the SDC's minimum input delay of zero,
-       each of these flops needs a data delay of about the clock tree
-       latency (up to 0.16 ns, the worst on the reset pin of
-       ``u_aw.u_slice.out_valid``). At commit 6ed2abe the resizer's
-       default cap of 20% of the instances stopped hold repair after
-       1,153 buffers with -0.081 ns left. At a9558c0
-       (``syn/pnr_hold.tcl``, cap of 50%) it stopped after 2,882 buffers
-       with -0.073 ns and 7.1 ns of total negative hold slack left. No
-       third attempt was made. The AXI inputs of the top are timed with
-       the same zero minimum delay, so the same hold repair is needed
-       there.
-   * - ``sb``, ``dma``, ``colred_col_large``
-     - Not run, for lack of time on the shared machine. The scoreboard
-       is 14,177 cells and the large reduction column 12,531 in ``make
-       synth``. The peak memory of the runs so far (2.5 GB for 4,541 cells
-       after synthesis, 3.2 GB for 7,697 and 4.6 GB for 8,592 with eight
-       macros) puts them near 5 GB. The DMA has not been synthesized
-       alone, so its size is not known.
-   * - ``cmd``
-     - Not run. The command processor alone is 90,894 cells (commit
-       5e1142c), past 40,000, and ``jm_cmd`` has no parameter that
-       gives a smaller form with the same structure. Laid out whole it
-       would need about 27 GB, at the flow's 18 GB for 60,000 cells.
-   * - ``seq``, ``pe_col``, ``acc_slice_large``
-     - Not run. They are below 40,000 cells (31,773 for the sequencer,
-       about 37,600 for 16 PEs, 32,891 for the large slice), but the peak
-       memory expected from the runs so far, 8 GB or more, is more than the
-       shared machine leaves beside its large job.
-   * - ``feed``, ``spad``
-     - Not run. Neither has been synthesized alone, so their size is not
-       known. The feeder alone did not get through ABC in about 90
-       minutes (Timing).
-   * - Post-processor (``jm_vpu``)
-     - No row in ``make pnr``. It contains the special-function unit with
-       four lanes of about 229,000 cells each, and no reduced form of the
-       post-processor (fewer lanes, or the special-function unit as a
-       separate part) has been set up in the flow.
-   * - PE column of the large build (``jm_pe_col``, 64 PEs)
-     - Not laid out at its large size, because it is about 150,000
-       cells. The small build's column of 16 PEs stands for it.
+   * - Rows of earlier commits (``regs``, ``pe``, ``colred_col``, ``acc_slice``, ``cordic_stage``)
+     - Passed with the earlier SDC, whose minimum input delay was 0, on
+       the commits given in the README (Layout). They have not been laid
+       out with the port delays of the interface specification. The
+       larger minimum input delay can only remove hold buffers from paths
+       that start at an input, and the maximum delays are unchanged, but
+       the new figures are not known.
+   * - ``sb``, ``axi_mst_large``, ``seq``, ``seq_large``, ``dma_rd``, ``dma_wr``, ``dma_rd_large``, ``dma_wr_large``, the rows of the command processor (``cmd_*``), the feeder (``feed_*``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+     - Not run yet.
+   * - ``feed_tpose``
+     - Not run. The transpose buffer is 173,720 cells in ``make synth``
+       (32,768 bits of flops), past 40,000, and ``jm_feed_tpose`` has no
+       parameter that gives a reduced size with the same structure. Laid
+       out whole it would need about 50 GB at the flow's 18 GB for 60,000
+       cells.
+   * - Logic outside the submodules of a split unit
+     - The dispatch and release logic and the matmul and post-process
+       queues of ``jm_cmd``, the command and order FIFOs of ``jm_dma``,
+       the scale queue of ``jm_feed`` and the control pipes of ``jm_vpu``
+       are in no row of ``make pnr``. The flow lays out a whole module
+       with parameters that it can set, and these parts are either logic
+       of the parent module itself or instances of ``jm_cmd_queue`` and
+       ``jm_fifo`` whose parameter is a type. They are timed only in
+       ``make synth``, inside their units.
 
-The BC corner reads the FF library ``asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407``
-of the platform, whose timing groups for the ``HAxp5``, ``XOR2`` and
-``XNOR2`` cells do not match those of the SS library. OpenSTA warns about
-each such arc (STA-1111), so the BC delay of these arcs may not come
-from the FF library, and BC hold slack on a path through these cells can
-be optimistic. Which delay OpenSTA uses for them has not been checked.
+The DMA alone is 221,503 cells in ``make synth`` (small build), past
+40,000, so it is laid out as its read and write engines. The command
+processor (106,900 cells), the feeder (282,780) and the post-processor
+outside its lanes (202,986) are laid out by file for the same reason.
 
 Verification
 ------------

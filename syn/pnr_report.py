@@ -7,7 +7,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
-SYNTH_CELLS = re.compile(r"^\s+(\d+)\s+[\d.]+\s+cells$", re.MULTILINE)
+SYNTH_CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$", re.MULTILINE)
 HOLD_BUFFERS = re.compile(r"Inserted (\d+) hold buffers")
 PEAK = re.compile(r"^Elapsed time: .* Peak memory: (\d+)KB\.$", re.MULTILINE)
 

@@ -164,7 +164,7 @@ packages.
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | 0.142 ns at commit 69ba53a | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. The run on commit 6ed2abe passed the flow's memory guard and was stopped after about three hours in Yosys, in the ABC mapping of the feeder, without a result. | `make synth` |
-| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. Five units pass (registers, PE, reduction column, accumulator slice, CORDIC stage). The AXI master fails in clock tree synthesis, and the other units have no result yet (see Layout below). | `make pnr` |
+| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master passes with the port delays of the interface specification (commit fdf587b), and the registers, PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The other rows have no result yet (see Layout below). | `make pnr` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,185 of 3,223) and 97.9% of branches (1,841 of 1,880), all 151 cover points hit, commit 1bbf03b | `make coverage` in `.ci/run` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes | missed, passed in 4,136 s at commit 1bbf03b (lint 366 s, formal 535 s, elab 1,803 s, test 3,964 s, coverage 3,980 s, mutants 4,135 s), with `make test-top-large` running on the same machine | `.ci/run` |
@@ -180,41 +180,69 @@ needs more memory for the small top than the flow machines have.
 ## Layout
 
 `make pnr` lays out the units one at a time with the stock OpenROAD flow
-on ASAP7, from the synthesis config and SDC in `syn/`, at 2.08 ns. A unit
+on ASAP7, from the synthesis config and SDC in `syn/`, at 2.08 ns, with
+the port delays of `doc/interface.rst` (Port timing) on every port. A row
 passes when every net is routed, the detailed router leaves no violation,
 and no setup or hold slack (recovery and removal included) is negative
 at the slow (WC) or the fast (BC) corner. `make pnr-<unit>` lays out one
-unit and `make pnr-report` prints the table. Units of the small build
-below 40,000 cells are laid out whole, and larger units as one of their
-repeated parts. `syn/README.rst` gives the module and parameters of each
-row. The target runs outside CI.
+row and `make pnr-report` prints the table. A unit of up to 40,000 cells
+is laid out whole, and a larger one as its submodules, one row for each
+module file, or as one of its repeated parts where it is an array.
+`syn/README.rst` (Layout) gives the module and parameters of each row and
+the logic of the split units that is in no row. The target runs outside
+CI.
 
-Slack is in ns, and cells include the buffers added by the flow.
+Slack is in ns, and cells include the buffers added by the flow. The
+figures of each row were measured by `make pnr-<row>` on the commit
+given. Rows laid out before commit f1e416d used the earlier SDC, whose
+minimum input delay was 0, and have not been laid out again since.
 
-| Unit | Size | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Result |
-|---|---|---|---|---|---|---|---|---|
-| Registers (`regs`) | whole | 6ed2abe | 6,336 | 0.756 | 0.027 | 1.199 | 0.005 | pass |
-| Scoreboard (`sb`) | whole | not run | | | | | | |
-| AXI master (`axi_mst`) | whole | a9558c0 | 4,566 before layout | | | | | fail, stopped in clock tree synthesis with hold slack of -0.073 ns |
-| Command processor (`cmd`) | whole, past 40,000 cells | not run | | | | | | |
-| DMA (`dma`) | whole | not run | | | | | | |
-| Sequencer (`seq`) | whole | not run | | | | | | |
-| Scratchpad (`spad`) | whole, 32 `fakeram7_256x256` | not run | | | | | | |
-| Feeder (`feed`) | whole | not run | | | | | | |
-| PE array (`pe_col`) | one column of 16 | not run | | | | | | |
-| PE (`pe`) | one PE | 94ee7ef | 2,941 | 0.245 | 0.015 | 0.970 | 0.006 | pass |
-| Column reduction (`colred_col`) | one column of 16 | 5b331bd | 8,980 | 0.594 | 0.058 | 1.113 | 0.017 | pass |
-| Accumulator (`acc_slice`) | one slice of 8, 8 `fakeregfile_128x64` | b3d0ead | 10,359 | 0.572 | 0.069 | 1.078 | 0.012 | pass |
-| Post-processor | no reduced form | not run | | | | | | |
-| Special-function lane (`cordic_stage`) | one CORDIC stage of 73 | 9af71e2 | 3,691 | 0.272 | 0.021 | 0.956 | 0.001 | pass |
-| Reduction column, large build (`colred_col_large`) | one column of 64 | not run | | | | | | |
-| Accumulator slice, large build (`acc_slice_large`) | one slice of 32 | not run | | | | | | |
+| Row | What it is | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Peak memory, wall time | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `regs` | registers, whole | 6ed2abe | 6,336 | 0.756 | 0.027 | 1.199 | 0.005 | 2.5 GB, 53 min | pass (earlier SDC) |
+| `sb` | scoreboard, whole (26 entries, 7 release ports) | not run |  |  |  |  |  |  | not run yet |
+| `axi_mst` | AXI master, whole, small build | fdf587b | 5,389 | 0.798 | 0.051 | 0.931 | 0.049 | 2.7 GB, 28 min | pass |
+| `axi_mst_large` | AXI master, whole, large build | not run |  |  |  |  |  |  | not run yet |
+| `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run yet |
+| `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run yet |
+| `dma_rd` | DMA read engine, small build | not run |  |  |  |  |  |  | not run yet |
+| `dma_wr` | DMA write engine, small build | not run |  |  |  |  |  |  | not run yet |
+| `dma_rd_large` | DMA read engine, large build | not run |  |  |  |  |  |  | not run yet |
+| `dma_wr_large` | DMA write engine, large build | not run |  |  |  |  |  |  | not run yet |
+| `cmd_fetch` | command processor: fetch | not run |  |  |  |  |  |  | not run yet |
+| `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run yet |
+| `cmd_control` | command processor: control | not run |  |  |  |  |  |  | not run yet |
+| `cmd_write` | command processor: record writes | not run |  |  |  |  |  |  | not run yet |
+| `cmd_retire` | command processor: retirement | not run |  |  |  |  |  |  | not run yet |
+| `cmd_ranges` | command processor: range checks | not run |  |  |  |  |  |  | not run yet |
+| `cmd_queue` | command processor: DMA queue (one of three engine queues) | not run |  |  |  |  |  |  | not run yet |
+| `feed_walk` | feeder: one of three walkers | not run |  |  |  |  |  |  | not run yet |
+| `feed_reader` | feeder: one of three readers | not run |  |  |  |  |  |  | not run yet |
+| `feed_pick` | feeder: scale picker | not run |  |  |  |  |  |  | not run yet |
+| `feed_launch` | feeder: launcher | not run |  |  |  |  |  |  | not run yet |
+| `feed_skew` | feeder: skew | not run |  |  |  |  |  |  | not run yet |
+| `feed_wt` | feeder: weight path | not run |  |  |  |  |  |  | not run yet |
+| `feed_tpose` | feeder: transpose buffer | not run |  |  |  |  |  |  | not run, 173,720 cells in `make synth`, past 40,000, and it has no parameter for a reduced size |
+| `feed_wtcol` | feeder: column buffer for transposed B | not run |  |  |  |  |  |  | not run yet |
+| `spad` | scratchpad, whole, 32 `fakeram7_256x256` | not run |  |  |  |  |  |  | not run yet |
+| `pe` | one PE of the array | 94ee7ef | 2,941 | 0.245 | 0.015 | 0.970 | 0.006 | 3.3 GB, 34 min | pass (earlier SDC) |
+| `pe_col` | one of 16 PE columns, small build | not run |  |  |  |  |  |  | not run yet |
+| `colred_col` | one of 16 reduction columns, small build | 5b331bd | 8,980 | 0.594 | 0.058 | 1.113 | 0.017 | 3.2 GB, 39 min | pass (earlier SDC) |
+| `colred_col_large` | one of 64 reduction columns, large build | not run |  |  |  |  |  |  | not run yet |
+| `acc_slice` | one of 8 accumulator slices, 8 `fakeregfile_128x64` | b3d0ead | 10,359 | 0.572 | 0.069 | 1.078 | 0.012 | 4.6 GB, 40 min | pass (earlier SDC) |
+| `acc_slice_large` | one of 32 accumulator slices, large build | not run |  |  |  |  |  |  | not run yet |
+| `vpu_intake` | post-processor: drain intake | not run |  |  |  |  |  |  | not run yet |
+| `vpu_vec` | post-processor: channel vectors | not run |  |  |  |  |  |  | not run yet |
+| `vpu_src` | post-processor: source lines | not run |  |  |  |  |  |  | not run yet |
+| `vpu_rd` | post-processor: scratchpad reads | not run |  |  |  |  |  |  | not run yet |
+| `vpu_issue` | post-processor: issue | not run |  |  |  |  |  |  | not run yet |
+| `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run yet |
+| `vpu_lanes_out` | post-processor: output lanes and row reduction | not run |  |  |  |  |  |  | not run yet |
+| `vpu_out` | post-processor: output packing | not run |  |  |  |  |  |  | not run yet |
+| `sfu_reduce` | special-function lane: argument reduction | not run |  |  |  |  |  |  | not run yet |
+| `sfu_operands` | special-function lane: operand set-up | not run |  |  |  |  |  |  | not run yet |
+| `cordic_stage` | special-function lane: one of 73 CORDIC stages | 9af71e2 | 3,691 | 0.272 | 0.021 | 0.956 | 0.001 | not recorded, 46 min | pass (earlier SDC) |
+| `sfu_round` | special-function lane: rounding | not run |  |  |  |  |  |  | not run yet |
 
-The AXI master stops in clock tree synthesis, because the resizer
-reaches its cap on hold buffers before every input that enters a flop
-directly is delayed past the clock tree. It has no routed figures.
-
-The PE array, the column reduction, the accumulator and a
-special-function lane are each past 40,000 cells in the small build.
-`doc/known_issues.rst` (Layout) gives the reason for every unit without
-a result.
+`doc/known_issues.rst` (Layout) lists every row that does not pass or
+was not run, with its reason.
