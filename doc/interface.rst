@@ -157,8 +157,8 @@ period for the logic behind an input.
 The minimum input delay is the partner's earliest launch, which is the
 insertion delay of its clock tree plus its clock-to-output time. The
 partner's tree is balanced with that of the block, whose layout puts its
-flops 0.15 to 0.17 ns behind the ``clk`` port at the slow corner (the
-AXI master, ``make pnr-axi_mst`` at commit fdf587b). A partner flop
+flops up to 0.16 ns behind the ``clk`` port at the slow corner (the
+routed AXI master, ``make pnr-axi_mst`` at commit fdf587b). A partner flop
 clocked at least 0.16 ns after the edge, with a clock-to-output time of
 at least 0.04 ns (an ASAP7 flop at the fast corner), changes its output
 0.20 ns after the edge at the earliest. An input that changes earlier
