@@ -646,7 +646,7 @@ no result.
        larger minimum input delay can only remove hold buffers from paths
        that start at an input, and the maximum delays are unchanged, but
        the new figures are not known.
-   * - ``sb``, ``axi_mst_large``, ``seq``, ``seq_large``, ``dma_rd``, ``dma_wr``, ``dma_rd_large``, ``dma_wr_large``, the rows of the command processor (``cmd_*``), the feeder (``feed_*``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+   * - ``sb``, ``axi_mst_large``, ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*``), the feeder (``feed_*``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
      - Not run yet.
    * - ``feed_tpose``
      - Not run. The transpose buffer is 173,720 cells in ``make synth``
@@ -656,7 +656,8 @@ no result.
        cells.
    * - Logic outside the submodules of a split unit
      - The dispatch and release logic and the matmul and post-process
-       queues of ``jm_cmd``, the command and order FIFOs of ``jm_dma``,
+       queues of ``jm_cmd``, the command and order FIFOs of ``jm_dma``
+       and the FIFOs of its two engines (``jm_dma_rd``, ``jm_dma_wr``),
        the scale queue of ``jm_feed`` and the control pipes of ``jm_vpu``
        are in no row of ``make pnr``. The flow lays out a whole module
        with parameters that it can set, and these parts are either logic
@@ -665,7 +666,11 @@ no result.
        ``make synth``, inside their units.
 
 The DMA alone is 221,503 cells in ``make synth`` (small build), past
-40,000, so it is laid out as its read and write engines. The command
+40,000, and its engines are past it too (67,023 cells for ``jm_dma_rd``
+and 142,967 for ``jm_dma_wr`` in the flow's synthesis with the engine
+boundaries kept), so it is laid out by file. Its rows are those of the
+small build. The large build's DMA parts, which are wider, have no
+rows. The command
 processor (106,900 cells), the feeder (282,780) and the post-processor
 outside its lanes (202,986) are laid out by file for the same reason.
 

@@ -13,7 +13,7 @@ PNR_LARGE := BUILD jm_pkg::JM_BUILD_LARGE
 
 # whole units first, then the parts of the units past 40,000 cells
 PNR_UNITS := regs sb axi_mst axi_mst_large seq seq_large \
-	dma_rd dma_wr dma_rd_large dma_wr_large \
+	dma_intake dma_agen_rd dma_agen_wr dma_rd_pack dma_wr_pack dma_wr_buf \
 	cmd_fetch cmd_decode cmd_control cmd_write cmd_retire cmd_ranges cmd_queue \
 	feed_walk feed_reader feed_pick feed_launch feed_skew feed_wt feed_tpose feed_wtcol \
 	spad pe pe_col colred_col colred_col_large acc_slice acc_slice_large \
@@ -38,15 +38,19 @@ pnr_params_seq_large := $(PNR_LARGE)
 pnr_design_spad := jm_spad
 pnr_params_spad := $(PNR_SMALL)
 
-# DMA, its read and write engines
-pnr_design_dma_rd := jm_dma_rd
-pnr_params_dma_rd := $(PNR_SMALL)
-pnr_design_dma_wr := jm_dma_wr
-pnr_params_dma_wr := $(PNR_SMALL)
-pnr_design_dma_rd_large := jm_dma_rd
-pnr_params_dma_rd_large := $(PNR_LARGE)
-pnr_design_dma_wr_large := jm_dma_wr
-pnr_params_dma_wr_large := $(PNR_LARGE)
+# DMA, by file, because its read engine alone is past 40,000 cells. One intake
+# stands for the two
+pnr_design_dma_intake := jm_dma_intake
+pnr_design_dma_agen_rd := jm_dma_agen
+pnr_params_dma_agen_rd := $(PNR_SMALL)
+pnr_design_dma_agen_wr := jm_dma_agen
+pnr_params_dma_agen_wr := $(PNR_SMALL) BURST_BYTES 512
+pnr_design_dma_rd_pack := jm_dma_rd_pack
+pnr_params_dma_rd_pack := $(PNR_SMALL)
+pnr_design_dma_wr_pack := jm_dma_wr_pack
+pnr_params_dma_wr_pack := $(PNR_SMALL)
+pnr_design_dma_wr_buf := jm_dma_wr_buf
+pnr_params_dma_wr_buf := $(PNR_SMALL)
 
 # command processor, by file. The queue row is the DMA queue, the default type of
 # jm_cmd_queue, because a type parameter cannot be set from the flow

@@ -205,10 +205,12 @@ minimum input delay was 0, and have not been laid out again since.
 | `axi_mst_large` | AXI master, whole, large build | not run |  |  |  |  |  |  | not run yet |
 | `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run yet |
 | `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run yet |
-| `dma_rd` | DMA read engine, small build | not run |  |  |  |  |  |  | not run yet |
-| `dma_wr` | DMA write engine, small build | not run |  |  |  |  |  |  | not run yet |
-| `dma_rd_large` | DMA read engine, large build | not run |  |  |  |  |  |  | not run yet |
-| `dma_wr_large` | DMA write engine, large build | not run |  |  |  |  |  |  | not run yet |
+| `dma_intake` | DMA: descriptor intake (one of two) | not run |  |  |  |  |  |  | not run yet |
+| `dma_agen_rd` | DMA: read address generator | not run |  |  |  |  |  |  | not run yet |
+| `dma_agen_wr` | DMA: write address generator | not run |  |  |  |  |  |  | not run yet |
+| `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run yet |
+| `dma_wr_pack` | DMA: write data packing | not run |  |  |  |  |  |  | not run yet |
+| `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run yet |
 | `cmd_fetch` | command processor: fetch | not run |  |  |  |  |  |  | not run yet |
 | `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run yet |
 | `cmd_control` | command processor: control | not run |  |  |  |  |  |  | not run yet |
