@@ -639,7 +639,7 @@ no result.
 
    * - Row
      - State
-   * - Rows of earlier commits (``regs``, ``pe``, ``colred_col``, ``acc_slice``, ``cordic_stage``)
+   * - Rows of earlier commits (``pe``, ``colred_col``, ``acc_slice``, ``cordic_stage``)
      - Passed with the earlier SDC, whose minimum input delay was 0, on
        the commits given in the README (Layout). They have not been laid
        out with the port delays of the interface specification. The
