@@ -668,7 +668,7 @@ no result.
 The DMA alone is 221,503 cells in ``make synth`` (small build), past
 40,000, and its engines are past it too (67,023 cells for ``jm_dma_rd``
 and 142,967 for ``jm_dma_wr`` in the flow's synthesis with the engine
-boundaries kept), so it is laid out by file. Its rows are those of the
+boundaries kept, RTL of commit 471e8a8), so it is laid out by file. Its rows are those of the
 small build. The large build's DMA parts, which are wider, have no
 rows. The command
 processor (106,900 cells), the feeder (282,780) and the post-processor
