@@ -163,17 +163,29 @@ lint-verilator-large-top: tools $(LINT_SHELL_DIR)/jm_mxu.f
 
 ELAB_READ := read_slang -f syn/macros.f -f $(RTL_F)
 
+# read_slang hands Yosys one flat module, so the flatten, clean-up and second check of
+# syn/elab_flat.ys would repeat the first check on the same netlist, about a third of the CPU time.
+# The checks run once, and the assertion fails the target if anything beside the black boxes was
+# left as a module of its own.
+ELAB_CHECK := script syn/elab_check.ys; select -assert-mod-count 1 *
+
 elab: tools .WAIT elab-large elab-small
 elab-large: elab-large-column elab-large-top
 
 elab-small elab-large-column elab-large-top: tools
 	@mkdir -p $(BUILD_DIR)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$(@:elab-%=%).log -p "$(elab_read_$@); script syn/elab_flat.ys"
+	TMPDIR=/tmp $(elab_wrapper_$@) $(YOSYS) -q -l $(BUILD_DIR)/elab/$(@:elab-%=%).log \
+	  -p "$(elab_read_$@); $(ELAB_CHECK)"
 
 elab_read_elab-small := $(ELAB_READ) --top $(TOP) -G BUILD=$(build_param_small)
 elab_read_elab-large-column := $(ELAB_READ) --top $(LARGE_COLUMN)
 elab_read_elab-large-top := $(ELAB_READ) --blackboxed-module $(LARGE_COLUMN) --top $(TOP) \
 	-G BUILD=$(build_param_large)
+
+# The large top takes over 7 GB, so a shared machine can run it under a lock (for example
+# LARGE_JOB_WRAPPER="flock /path/to/lock").
+LARGE_JOB_WRAPPER ?=
+elab_wrapper_elab-large-top := $(LARGE_JOB_WRAPPER)
 
 # tests
 test: tools .WAIT test-top $(UNIT_TESTS)
@@ -197,30 +209,37 @@ mutants-equiv: tools
 # The tool check runs alone first, because make postpones every target that waits on a running
 # prerequisite until all other startable targets have started. Each target then runs in a make
 # of its own that shares the job slots, so its finish time is printed as soon as it ends.
+# The time keyword of bash counts the CPU time of every process the target's make waited for.
 CI_START := $(shell date +%s)
 CI_TARGETS := lint elab test mutants formal
 CI_ELAPSED = $$(( $$(date +%s) - $(CI_START) ))
+ci_time = TIMEFORMAT="ci: $(1) took %0R s wall, %0U s user and %0S s system CPU"; time
 
 .PHONY: $(addprefix ci-,$(CI_TARGETS))
 
 ci: tools .WAIT $(addprefix ci-,$(CI_TARGETS))
 
 $(addprefix ci-,$(filter-out test,$(CI_TARGETS))): ci-%:
-	@$(MAKE) --no-print-directory $* || \
-	  { echo "ci: $* failed after $(CI_ELAPSED) s"; exit 1; }
-	@echo "ci: $* passed after $(CI_ELAPSED) s"
+	@status=0; \
+	$(call ci_time,$*) $(MAKE) --no-print-directory $* || status=1; \
+	if [ $$status -eq 0 ]; then \
+	  echo "ci: $* passed after $(CI_ELAPSED) s"; \
+	else \
+	  echo "ci: $* failed after $(CI_ELAPSED) s"; \
+	fi; \
+	exit $$status
 
 # Coverage reads the data that the test runs write, so it follows test in the same job. It runs
 # after a failed test too, so that its result is always printed.
 ci-test:
 	@$(MAKE) --no-print-directory coverage-clean
 	@status=0; \
-	if $(MAKE) --no-print-directory test; then \
+	if $(call ci_time,test) $(MAKE) --no-print-directory test; then \
 	  echo "ci: test passed after $(CI_ELAPSED) s"; \
 	else \
 	  echo "ci: test failed after $(CI_ELAPSED) s"; status=1; \
 	fi; \
-	if $(MAKE) --no-print-directory coverage-report; then \
+	if $(call ci_time,coverage) $(MAKE) --no-print-directory coverage-report; then \
 	  echo "ci: coverage passed after $(CI_ELAPSED) s"; \
 	else \
 	  echo "ci: coverage failed after $(CI_ELAPSED) s"; status=1; \

@@ -170,11 +170,6 @@ Limits of what is built
        race that the wait closes was found on the large build
        (``random_ring_errors``, seed 2323) and exists on the small build
        with a 16-cycle window.
-   * - The accumulator's drain relies on the register-file macro holding
-       its read data until the next read.
-     - The simulation model of fakeregfile_128x64 in ``dv/models`` holds
-       it. This must be confirmed against the macro's Liberty timing
-       before sign-off.
    * - The feeder must keep three spacing rules for small-build FP8 split
        rows, which ``jm_pe_array_chk`` asserts.
      - The split mode uses a shorter weight skew for columns 8 to 15. The
@@ -626,70 +621,53 @@ netlist because the columns are black boxes there.
 Layout
 ------
 
-``make pnr`` (outside CI, see ``syn/README.rst``) lays out one unit at a
-time and passes a unit when every net is routed, the detailed router
+``make pnr`` (outside CI, see ``syn/README.rst``) lays out one row at a
+time and passes a row when every net is routed, the detailed router
 leaves no violation, and no setup, hold, recovery or removal slack is
-negative at the WC or the BC corner. Not every unit has been laid out.
-The units below have no result. ``make pnr`` prints a unit of its list
-that has no report as not run, and fails.
+negative at the WC or the BC corner. Not every row has a result, so
+``make pnr`` fails. It prints a row without a report as not run, and
+a row whose flow stopped as failed. The rows below do not pass or have
+no result.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Row
      - State
-   * - ``axi_mst``
-     - Fails. The flow stops in clock tree synthesis with
-       ``RSZ-0060`` (maximum buffer count reached) and leaves no routed
-       result. The register slices (``jm_axi_slice``) capture about 900
-       inputs directly in flops, ``m_axi_rdata`` and the other AXI
-       channels among them. With the SDC's minimum input delay of zero,
-       each of these flops needs a data delay of about the clock tree
-       latency (up to 0.16 ns, the worst on the reset pin of
-       ``u_aw.u_slice.out_valid``). At commit 6ed2abe the resizer's
-       default cap of 20% of the instances stopped hold repair after
-       1,153 buffers with -0.081 ns left. At a9558c0
-       (``syn/pnr_hold.tcl``, cap of 50%) it stopped after 2,882 buffers
-       with -0.073 ns and 7.1 ns of total negative hold slack left. No
-       third attempt was made. The AXI inputs of the top are timed with
-       the same zero minimum delay, so the same hold repair is needed
-       there.
-   * - ``sb``, ``dma``, ``colred_col_large``
-     - Not run, for lack of time on the shared machine. The scoreboard
-       is 14,177 cells and the large reduction column 12,531 in ``make
-       synth``. The peak memory of the runs so far (2.5 GB for 4,541 cells
-       after synthesis, 3.2 GB for 7,697 and 4.6 GB for 8,592 with eight
-       macros) puts them near 5 GB. The DMA has not been synthesized
-       alone, so its size is not known.
-   * - ``cmd``
-     - Not run. The command processor alone is 90,894 cells (commit
-       5e1142c), past 40,000, and ``jm_cmd`` has no parameter that
-       gives a smaller form with the same structure. Laid out whole it
-       would need about 27 GB, at the flow's 18 GB for 60,000 cells.
-   * - ``seq``, ``pe_col``, ``acc_slice_large``
-     - Not run. They are below 40,000 cells (31,773 for the sequencer,
-       about 37,600 for 16 PEs, 32,891 for the large slice), but the peak
-       memory expected from the runs so far, 8 GB or more, is more than the
-       shared machine leaves beside its large job.
-   * - ``feed``, ``spad``
-     - Not run. Neither has been synthesized alone, so their size is not
-       known. The feeder alone did not get through ABC in about 90
-       minutes (Timing).
-   * - Post-processor (``jm_vpu``)
-     - No row in ``make pnr``. It contains the special-function unit with
-       four lanes of about 229,000 cells each, and no reduced form of the
-       post-processor (fewer lanes, or the special-function unit as a
-       separate part) has been set up in the flow.
-   * - PE column of the large build (``jm_pe_col``, 64 PEs)
-     - Not laid out at its large size, because it is about 150,000
-       cells. The small build's column of 16 PEs stands for it.
+   * - Rows of earlier commits (``pe``, ``colred_col``, ``acc_slice``, ``cordic_stage``)
+     - Passed with the earlier SDC, whose minimum input delay was 0, on
+       the commits given in the README (Layout). They have not been laid
+       out with the port delays of the interface specification. The
+       larger minimum input delay can only remove hold buffers from paths
+       that start at an input, and the maximum delays are unchanged, but
+       the new figures are not known.
+   * - ``sb``, ``axi_mst_large``, ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*``), the feeder (``feed_*``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+     - Not run yet.
+   * - ``feed_tpose``
+     - Not run. The transpose buffer is 173,720 cells in ``make synth``
+       (32,768 bits of flops), past 40,000, and ``jm_feed_tpose`` has no
+       parameter that gives a reduced size with the same structure. Laid
+       out whole it would need about 50 GB at the flow's 18 GB for 60,000
+       cells.
+   * - Logic outside the submodules of a split unit
+     - The dispatch and release logic and the matmul and post-process
+       queues of ``jm_cmd``, the command and order FIFOs of ``jm_dma``
+       and the FIFOs of its two engines (``jm_dma_rd``, ``jm_dma_wr``),
+       the scale queue of ``jm_feed`` and the control pipes of ``jm_vpu``
+       are in no row of ``make pnr``. The flow lays out a whole module
+       with parameters that it can set, and these parts are either logic
+       of the parent module itself or instances of ``jm_cmd_queue`` and
+       ``jm_fifo`` whose parameter is a type. They are timed only in
+       ``make synth``, inside their units.
 
-The BC corner reads the FF library ``asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407``
-of the platform, whose timing groups for the ``HAxp5``, ``XOR2`` and
-``XNOR2`` cells do not match those of the SS library. OpenSTA warns about
-each such arc (STA-1111), so the BC delay of these arcs may not come
-from the FF library, and BC hold slack on a path through these cells can
-be optimistic. Which delay OpenSTA uses for them has not been checked.
+The DMA alone is 221,503 cells in ``make synth`` (small build), past
+40,000, and its engines are past it too (67,023 cells for ``jm_dma_rd``
+and 142,967 for ``jm_dma_wr`` in the flow's synthesis with the engine
+boundaries kept, RTL of commit 471e8a8), so it is laid out by file. Its rows are those of the
+small build. The large build's DMA parts, which are wider, have no
+rows. The command
+processor (106,900 cells), the feeder (282,780) and the post-processor
+outside its lanes (202,986) are laid out by file for the same reason.
 
 Verification
 ------------
@@ -750,7 +728,9 @@ Verification
      - Run outside CI on the netlists of commit 471e8a8. 18 of the 20
        unit and block netlists passed, among them the command processor,
        the DMA, the feeder, the scratchpad and the special-function lane
-       (``syn/README.rst``, Gate-level results).
+       (``syn/README.rst``, Gate-level results). The feeder's transpose
+       and column buffers, blocks of their own since then
+       (``feed_tpose_small``, ``feed_wtcol_small``), have not been run.
        ``pe_array_small`` (618,693 cells with its 256 PEs) and
        ``vpu_small`` (1,117,136 cells with its four special-function
        lanes) do not fit: Icarus Verilog stopped at the 5 GB limit of the
@@ -822,20 +802,17 @@ Verification
        ``jm_vpu_cvt`` and ``size_log_of`` of ``jm_vpu_issue``. They are
        not excluded.
    * - Time of ``make ci`` with coverage
-     - ``.ci/run`` on a fresh clone of commit 1bbf03b with an empty HOME
-       passed in 4,136 s on 8 cores, while ``make test-top-large`` ran on
-       the same machine (load average about 16). Counted from the start
-       of make, lint passed after 366 s, formal after 535 s, elab after
-       1,803 s, test after 3,964 s, coverage after 3,980 s and mutants
-       after 4,135 s. The yosys elaboration of the large top and the
-       instrumented small top with its 118 tests are the long parts. The
-       slow code of every Verilator build is compiled at -O0 and the fast
-       code at -O1, and the top builds clear MAKEFLAGS, because Verilator
-       leaves out the -j of ``--build-jobs`` and compiles through the
-       shared job server whenever MAKEFLAGS names one. CI has not been
-       timed on an idle machine with coverage and formal.
+     - Above the CI budget of 100 CPU minutes, so it cannot finish within
+       an hour on 2 cores (CI time below).
    * - ``make coverage-large``
-     - Not run.
+     - Not run. It needs the small build's report of the same sources in
+       ``build/coverage`` (``make coverage`` or ``make ci``) to find the
+       lines that only the large build has. That report and its own write
+       the SHA-256 of every file of ``rtl/`` when they run, not when the
+       testbenches were built, so a coverage file left from a build of
+       other sources is not detected by the comparison. Both reports
+       therefore rely on a run that removed the old files first, which
+       ``make coverage`` and ``make coverage-large`` do.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
      - B in the scratchpad takes one line per K row, so the largest K that
        fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and
@@ -978,14 +955,30 @@ Verification
        one's rate is the test's own. ``dma_load_stream_64k`` on the small
        build compares only the last four of its eight loads with the
        model.
+   * - CYCLES_HI and ACTIVE_HI latch at the top level
+     - ``ctl_reg_responses`` reads each HI half after its LO half, but
+       the counts stay below 2^32, so HI is always 0 there. A LO wrap
+       between the LO and the HI read would take 2^32 busy cycles, and
+       the testbench cannot preset the counters, so the latch of a
+       non-zero upper half is not checked at the top level.
+   * - SEM write in the cycle of a signal add
+     - The add is not visible at the ports. ``ctl_sem_same_cycle`` sweeps
+       the write over every cycle offset across the add with fixed
+       timing, so one offset meets it, and checks that SEM ends as the
+       sum or the written value. A same-cycle write that loses the add
+       looks like a write one cycle after it and is not caught.
+   * - ERR registers after an abort during an error drain
+     - The specification sets them at the halt, and the abort prevents the
+       halt. ``ctl_abort_halt_drain`` accepts ERR_CAUSE 0 or the cause of
+       the failing command and does not read ERR_INDEX or ERR_ADDR.
    * - Target
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
        formal
-     - Missed. ``.ci/run`` passed in 4,136 s on commit 1bbf03b, with the
-       large-build tests on the same machine (Verification above). Before
-       coverage and formal joined, it passed in 1,365 s on commit
-       69ba53a.
+     - Not shown. The parts of ``make ci`` add up to 209 CPU minutes on
+       commit 471e8a8, above the 100 CPU minutes that would
+       keep it within half an hour on 8 cores and an hour on 2 (CI time
+       below).
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
@@ -1050,3 +1043,155 @@ Verification
        0.500 ULP in BF16. The RTL is bit exact to the model in
        ``make test-sfu``, and the post-processor uses the unit in
        ``pp_functions``, ``pp_gemm_functions`` and ``pp_softmax``.
+
+CI time
+-------
+
+``.ci/run`` prints the wall time and the user and system CPU time of
+each target of ``make ci`` and of the whole run. The CPU time is the
+figure that decides the wall time on a small machine, because every
+target but the last few top-level tests runs side by side. A run within
+an hour on 2 cores needs at most 100 CPU minutes.
+
+Each part below was measured on commit 471e8a8 with ``/usr/bin/time``
+around its make target, one part at a time, with ccache starting empty,
+on the 8-core flow machine while other work kept its load average
+between 25 and 37. Contention inflates CPU time somewhat, so the
+figures are upper bounds for an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Make target
+     - CPU seconds
+   * - Lint, every check
+     - ``make lint``
+     - 97 (Verilator reports 62 for the large top with the column shell,
+       29 for the small top and 4 for the large column)
+   * - Elaboration, small build
+     - ``make elab-small``
+     - 68
+   * - Elaboration, large PE column
+     - ``make elab-large-column``
+     - 5
+   * - Elaboration, large top
+     - ``make elab-large-top``
+     - more than 581. The kernel stopped it in its second check at
+       7.3 GB, while the machine's memory was full.
+   * - Accumulator, FP32 adder and both builds
+     - ``make test-acc``
+     - 263, of which 37 in the runs
+   * - PE array, small build, and rounding stage
+     - ``make test-array``
+     - 239, of which 10 in the runs
+   * - Control, both builds
+     - ``make test-ctrl``
+     - 373, of which 12 in the runs
+   * - DMA, both builds
+     - ``make test-dma``
+     - 70, of which 10 in the runs
+   * - Feeder and sequencer, lint and both builds
+     - ``make test-feed``
+     - 239, of which 70 in the lint and the runs
+   * - PE, both builds
+     - ``make test-pe``
+     - 55, of which 13 in the runs
+   * - Scoreboard, dense and wide
+     - ``make test-sb``
+     - 179, of which 101 in the runs
+   * - Special-function unit, both lane counts (not the accuracy sweep)
+     - ``make test-sfu``
+     - 113, of which 14 in the runs
+   * - Scratchpad, two RAM shapes and both builds
+     - ``make test-spad``
+     - 127, of which 7 in the runs
+   * - Post-processor, its four testbenches
+     - ``make test-vpu``
+     - 181, of which 8 in the runs
+   * - Small top, instrumented build
+     - ``make build/top-small/jm_top_tb``
+     - 383
+   * - Small top, the tests of ``top_small.list`` on that build, with the
+       model's self-test and the result checks
+     - ``make test-top``
+     - 1,973
+   * - Sequencer, both builds
+     - ``make test-seq``
+     - 471, of which 16 in the runs
+   * - Mutants, 81 rows, each copy built and run
+     - ``make mutants-run``
+     - 6,719
+   * - Equivalence proofs, the 16 rows of ``equivalent.csv``
+     - ``make mutants-equiv``
+     - 166
+   * - Formal, the 13 SymbiYosys tasks
+     - ``make formal``
+     - 160
+   * - Coverage merge and report
+     - ``make coverage-report``
+     - 5
+   * - Total of the parts above
+     -
+     - 12,527 (209 minutes)
+
+
+The accuracy sweep of ``make sfu-accuracy`` was not measured, so the
+whole of ``make ci`` takes somewhat more than the total. The mutants
+take most of the run. Each row verilates and compiles its
+testbench again in full, because Verilator inlines a unit into one class
+whose header changes with most mutations, so ccache reuses only the
+objects of the Verilator runtime and of the testbench's own C++ files.
+Per row, ``test-seq`` took 263 CPU seconds, ``test-array`` 193 (284 to
+444 for the PE rows, 30 to 40 for the column-reduction rows, whose
+hierarchical blocks stay in the cache), ``test-ctrl`` 109,
+``test-acc`` 88, ``test-feed-large`` 75, ``test-vpu`` 63, ``test-sfu``
+62, ``test-sb`` 47, ``test-feed-small`` 43, ``test-spad`` 23 and
+``test-dma`` 15. ``run.py`` prints the wall and CPU seconds of every row.
+
+The small-build control testbench was built and run by hand with the
+flags of ``make test-ctrl``, its three seeds included, at three
+optimization levels of the fast code, with ccache off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fast code
+     - Build, CPU seconds
+     - Three seeds, CPU seconds
+   * - -O0
+     - 85
+     - 60
+   * - -O1
+     - 209
+     - 8
+   * - -Os
+     - 240
+     - 3
+
+The build outweighs the runs at every level, so the control testbench is
+compiled at -O0, which also suits its mutant copies. The sequencer
+testbench, whose generated C++ files reach 14 MB, is compiled at -O0 as
+well. Its small build took 98 user CPU seconds and its four seeds 25 at
+-O0 (``make test-seq`` with the optimization flags given on the command
+line), against about 190 and 8 at -O1 (half of ``make test-seq`` on both
+builds). The PE array testbench stays at -O1, because its small build
+and seeds took 237 user CPU seconds at -O0, more than the 215 of the
+whole of ``make test-array`` at -O1. The elaboration
+checks the flat netlist once, where the script of ``syn/elab_flat.ys``
+flattened a design that read_slang had already flattened and ran the
+clean-up and the check a second time. The large top spent its last
+minutes in that second check before it was stopped.
+
+``.ci/run`` on a fresh clone of commit 5f0ff6c (the control testbench at
+-O0 and the single elaboration check, the sequencer still at -O1), with
+an empty HOME, was started on 2 cores (``taskset -c 0,1``) of the loaded
+flow machine. Lint passed with 129 CPU seconds (87 user, 42 system) in
+958 s. Elaboration passed with 441 CPU seconds (389 user, 52 system)
+for all three parts, where the large top alone had taken more than 581
+before, and its 2,654 s of wall time include about 31 minutes of waiting
+for the machine's lock on large jobs. The run was stopped after 64
+minutes, during ``make test`` and ``make mutants`` and before ``make
+formal`` had started, so the CPU time of the whole run on these changes
+is not measured.
+

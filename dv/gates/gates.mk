@@ -62,11 +62,13 @@ gates_need = @for file in $(1); do \
 # every unit of the small top and every block, from X through reset, inputs idle
 GATES_X_UNITS := reset_sync regs cmd_small sb axi_mst dma_small spad seq_small feed_small \
 	pe_array_small colred_small acc_small vpu_small pe colred_col_small colred_col_small_upper \
-	acc_slice_small sfu_lane fp32_add cordic_stage
+	acc_slice_small sfu_lane fp32_add cordic_stage $(filter feed_tpose_small feed_wtcol_small,$(SYN_UNITS))
 GATES_X_DIR := $(GATES_DIR)/x
 gates_x_flags_reset_sync := --reset rst_n_in --control '^rst_n_out$$'
 
-gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call syn_block_units,$(1)))) \
+# a block can read blocks of its own, as the post-processor reads its lanes
+gates_blocks = $(foreach block,$(call syn_block_units,$(1)),$(block) $(call syn_block_units,$(block)))
+gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call gates_blocks,$(1)))) \
 	$(gates_upper_x/$(1))
 gates_upper_x/colred_small = $(GATES_UNIT_DIR)/colred_col_small_upper.v
 
@@ -132,7 +134,7 @@ gates-x-results: gates-need-x $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(u
 # one top-level test on the small top netlist, under the harness of the top-level tests
 GATES_TOP_JOBS ?= 4
 gates_netlists_top = $(addprefix $(GATES_NETLIST_DIR)/,top_small.v \
-	$(addsuffix .v,$(call syn_block_units,top_small))) $(gates_upper_top)
+	$(addsuffix .v,$(call gates_blocks,top_small))) $(gates_upper_top)
 gates_upper_top = $(GATES_UNIT_DIR)/colred_col_small_upper.v
 
 # the same test on the RTL top with some of its units as netlists, for a top netlist that
