@@ -159,8 +159,8 @@ $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit).done): $(PNR_DIR)/%.done: $(PNR_S
 	@rm -f $(PNR_DIR)/$*.time
 	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn ':!*.rst' || echo modified; } | \
 	  paste -sd ' ' > $(PNR_DIR)/$*.commit
-	@start=$$(date +%s); \
-	  $(call pnr_flow,$*) > $(PNR_DIR)/$*.flow.log 2>&1; status=$$?; \
+	@start=$$(date +%s); status=0; \
+	  $(call pnr_flow,$*) > $(PNR_DIR)/$*.flow.log 2>&1 || status=$$?; \
 	  echo "wall_s $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$*.time; \
 	  echo "threads $(PNR_CORES)" >> $(PNR_DIR)/$*.time; \
 	  if [ $$status -ne 0 ]; then tail -30 $(PNR_DIR)/$*.flow.log; exit 1; fi
