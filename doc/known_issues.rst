@@ -646,7 +646,18 @@ no result.
        larger minimum input delay can only remove hold buffers from paths
        that start at an input, and the maximum delays are unchanged, but
        the new figures are not known.
-   * - ``sb``, ``axi_mst_large``, ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*``), the feeder (``feed_*``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+   * - ``sb``
+     - No result. Both attempts (commits e62abef and 2dadc00, ``make pnr-
+       sb`` with 4 threads) passed clock tree synthesis and global
+       routing without a hold buffer and without overflow, and the
+       kernel's out-of-memory killer stopped the detailed router, the
+       largest process on the machine, while other jobs filled its 24 GB:
+       the first in its first pass at 4.1 GB, the second in its second
+       pass at 5.9 GB with 2,916 violations left at 60% of the pass. The
+       global-route report gives a worst setup slack of 0.217 ns and a
+       worst hold slack of 0.023 ns with estimated parasitics. A third
+       attempt needs a machine with the memory free.
+   * - ``axi_mst_large``, ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*``), the feeder (``feed_*``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
      - Not run yet.
    * - ``feed_tpose``
      - Not run. The transpose buffer is 173,720 cells in ``make synth``

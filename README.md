@@ -200,7 +200,7 @@ minimum input delay was 0, and have not been laid out again since.
 | Row | What it is | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Peak memory, wall time | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `regs` | registers, whole | 0d4ca56 | 5,695 | 0.868 | 0.062 | 1.257 | 0.035 | 3.9 GB, 29 min | pass |
-| `sb` | scoreboard, whole (26 entries, 7 release ports) | not run |  |  |  |  |  |  | not run yet |
+| `sb` | scoreboard, whole (26 entries, 7 release ports) | 2dadc00 |  |  |  |  |  | 5.9 GB, 34 min | no result, the detailed router was stopped by the out-of-memory killer in both attempts |
 | `axi_mst` | AXI master, whole, small build | fdf587b | 5,389 | 0.798 | 0.051 | 0.931 | 0.049 | 2.7 GB, 28 min | pass |
 | `axi_mst_large` | AXI master, whole, large build | not run |  |  |  |  |  |  | not run yet |
 | `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run yet |
