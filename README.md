@@ -164,7 +164,7 @@ packages.
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | 0.142 ns at commit 69ba53a | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. The run on commit 6ed2abe passed the flow's memory guard and was stopped after about three hours in Yosys, in the ABC mapping of the feeder, without a result. | `make synth` |
-| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b) and the registers (commit 0d4ca56) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The other rows have no result yet (see Layout below). | `make pnr` |
+| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b) and the registers (commit 0d4ca56) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard has no result, because the out-of-memory killer of the shared machine stopped its detailed router twice, and the other rows were not run in the time available (see Layout below). | `make pnr` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,185 of 3,223) and 97.9% of branches (1,841 of 1,880), all 151 cover points hit, commit 1bbf03b | `make coverage` in `.ci/run` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes | missed, passed in 4,136 s at commit 1bbf03b (lint 366 s, formal 535 s, elab 1,803 s, test 3,964 s, coverage 3,980 s, mutants 4,135 s), with `make test-top-large` running on the same machine | `.ci/run` |
@@ -202,49 +202,49 @@ minimum input delay was 0, and have not been laid out again since.
 | `regs` | registers, whole | 0d4ca56 | 5,695 | 0.868 | 0.062 | 1.257 | 0.035 | 3.9 GB, 29 min | pass |
 | `sb` | scoreboard, whole (26 entries, 7 release ports) | 2dadc00 |  |  |  |  |  | 5.9 GB, 34 min | no result, the detailed router was stopped by the out-of-memory killer in both attempts |
 | `axi_mst` | AXI master, whole, small build | fdf587b | 5,389 | 0.798 | 0.051 | 0.931 | 0.049 | 2.7 GB, 28 min | pass |
-| `axi_mst_large` | AXI master, whole, large build | not run |  |  |  |  |  |  | not run yet |
-| `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run yet |
-| `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run yet |
-| `dma_intake` | DMA: descriptor intake (one of two) | not run |  |  |  |  |  |  | not run yet |
-| `dma_agen_rd` | DMA: read address generator | not run |  |  |  |  |  |  | not run yet |
-| `dma_agen_wr` | DMA: write address generator | not run |  |  |  |  |  |  | not run yet |
-| `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run yet |
-| `dma_wr_pack` | DMA: write data packing | not run |  |  |  |  |  |  | not run yet |
-| `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run yet |
-| `cmd_fetch` | command processor: fetch | not run |  |  |  |  |  |  | not run yet |
-| `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run yet |
-| `cmd_control` | command processor: control | not run |  |  |  |  |  |  | not run yet |
-| `cmd_write` | command processor: record writes | not run |  |  |  |  |  |  | not run yet |
-| `cmd_retire` | command processor: retirement | not run |  |  |  |  |  |  | not run yet |
-| `cmd_ranges` | command processor: range checks | not run |  |  |  |  |  |  | not run yet |
-| `cmd_queue` | command processor: DMA queue (one of three engine queues) | not run |  |  |  |  |  |  | not run yet |
-| `feed_walk` | feeder: one of three walkers | not run |  |  |  |  |  |  | not run yet |
-| `feed_reader` | feeder: one of three readers | not run |  |  |  |  |  |  | not run yet |
-| `feed_pick` | feeder: scale picker | not run |  |  |  |  |  |  | not run yet |
-| `feed_launch` | feeder: launcher | not run |  |  |  |  |  |  | not run yet |
-| `feed_skew` | feeder: skew | not run |  |  |  |  |  |  | not run yet |
-| `feed_wt` | feeder: weight path | not run |  |  |  |  |  |  | not run yet |
+| `axi_mst_large` | AXI master, whole, large build | not run |  |  |  |  |  |  | not run in the time available |
+| `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run in the time available: 35,611 cells, more than an hour of flow on the shared machine |
+| `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run in the time available: 34,150 cells, more than an hour of flow on the shared machine |
+| `dma_intake` | DMA: descriptor intake (one of two) | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_agen_rd` | DMA: read address generator | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_agen_wr` | DMA: write address generator | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_wr_pack` | DMA: write data packing | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_fetch` | command processor: fetch | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_control` | command processor: control | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_write` | command processor: record writes | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_retire` | command processor: retirement | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_ranges` | command processor: range checks | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_queue` | command processor: DMA queue (one of three engine queues) | not run |  |  |  |  |  |  | not run in the time available |
+| `feed_walk` | feeder: one of three walkers | not run |  |  |  |  |  |  | not run in the time available |
+| `feed_reader` | feeder: one of three readers | not run |  |  |  |  |  |  | not run in the time available |
+| `feed_pick` | feeder: scale picker | not run |  |  |  |  |  |  | not run in the time available |
+| `feed_launch` | feeder: launcher | not run |  |  |  |  |  |  | not run in the time available |
+| `feed_skew` | feeder: skew | not run |  |  |  |  |  |  | not run in the time available |
+| `feed_wt` | feeder: weight path | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_tpose` | feeder: transpose buffer | not run |  |  |  |  |  |  | not run, 173,720 cells in `make synth`, past 40,000, and it has no parameter for a reduced size |
-| `feed_wtcol` | feeder: column buffer for transposed B | not run |  |  |  |  |  |  | not run yet |
-| `spad` | scratchpad, whole, 32 `fakeram7_256x256` | not run |  |  |  |  |  |  | not run yet |
+| `feed_wtcol` | feeder: column buffer for transposed B | not run |  |  |  |  |  |  | not run in the time available |
+| `spad` | scratchpad, whole, 32 `fakeram7_256x256` | not run |  |  |  |  |  |  | not run in the time available |
 | `pe` | one PE of the array | 94ee7ef | 2,941 | 0.245 | 0.015 | 0.970 | 0.006 | 3.3 GB, 34 min | pass (earlier SDC) |
-| `pe_col` | one of 16 PE columns, small build | not run |  |  |  |  |  |  | not run yet |
+| `pe_col` | one of 16 PE columns, small build | not run |  |  |  |  |  |  | not run in the time available |
 | `colred_col` | one of 16 reduction columns, small build | 5b331bd | 8,980 | 0.594 | 0.058 | 1.113 | 0.017 | 3.2 GB, 39 min | pass (earlier SDC) |
-| `colred_col_large` | one of 64 reduction columns, large build | not run |  |  |  |  |  |  | not run yet |
+| `colred_col_large` | one of 64 reduction columns, large build | not run |  |  |  |  |  |  | not run in the time available |
 | `acc_slice` | one of 8 accumulator slices, 8 `fakeregfile_128x64` | b3d0ead | 10,359 | 0.572 | 0.069 | 1.078 | 0.012 | 4.6 GB, 40 min | pass (earlier SDC) |
-| `acc_slice_large` | one of 32 accumulator slices, large build | not run |  |  |  |  |  |  | not run yet |
-| `vpu_intake` | post-processor: drain intake | not run |  |  |  |  |  |  | not run yet |
-| `vpu_vec` | post-processor: channel vectors | not run |  |  |  |  |  |  | not run yet |
-| `vpu_src` | post-processor: source lines | not run |  |  |  |  |  |  | not run yet |
-| `vpu_rd` | post-processor: scratchpad reads | not run |  |  |  |  |  |  | not run yet |
-| `vpu_issue` | post-processor: issue | not run |  |  |  |  |  |  | not run yet |
-| `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run yet |
-| `vpu_lanes_out` | post-processor: output lanes and row reduction | not run |  |  |  |  |  |  | not run yet |
-| `vpu_out` | post-processor: output packing | not run |  |  |  |  |  |  | not run yet |
-| `sfu_reduce` | special-function lane: argument reduction | not run |  |  |  |  |  |  | not run yet |
-| `sfu_operands` | special-function lane: operand set-up | not run |  |  |  |  |  |  | not run yet |
+| `acc_slice_large` | one of 32 accumulator slices, large build | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_intake` | post-processor: drain intake | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_vec` | post-processor: channel vectors | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_src` | post-processor: source lines | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_rd` | post-processor: scratchpad reads | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_issue` | post-processor: issue | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_lanes_out` | post-processor: output lanes and row reduction | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_out` | post-processor: output packing | not run |  |  |  |  |  |  | not run in the time available |
+| `sfu_reduce` | special-function lane: argument reduction | not run |  |  |  |  |  |  | not run in the time available |
+| `sfu_operands` | special-function lane: operand set-up | not run |  |  |  |  |  |  | not run in the time available |
 | `cordic_stage` | special-function lane: one of 73 CORDIC stages | 9af71e2 | 3,691 | 0.272 | 0.021 | 0.956 | 0.001 | not recorded, 46 min | pass (earlier SDC) |
-| `sfu_round` | special-function lane: rounding | not run |  |  |  |  |  |  | not run yet |
+| `sfu_round` | special-function lane: rounding | not run |  |  |  |  |  |  | not run in the time available |
 
 `doc/known_issues.rst` (Layout) lists every row that does not pass or
 was not run, with its reason.
