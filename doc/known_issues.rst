@@ -647,26 +647,27 @@ no result.
        that start at an input, and the maximum delays are unchanged, but
        the new figures are not known.
    * - ``sb``
-     - No result. Both attempts (commits e62abef and 2dadc00, ``make pnr-
-       sb`` with 4 threads) passed clock tree synthesis and global
+     - No result. Both attempts (commits e62abef and 2dadc00, ``make
+       pnr-sb`` with 4 threads) passed clock tree synthesis and global
        routing without a hold buffer and without overflow, and the
-       kernel's out-of-memory killer stopped the detailed router, the
-       largest process on the machine, while other jobs filled its 24 GB:
-       the first in its first pass at 4.1 GB, the second in its second
-       pass at 5.9 GB with 2,916 violations left at 60% of the pass. The
-       global-route report gives a worst setup slack of 0.217 ns and a
-       worst hold slack of 0.023 ns with estimated parasitics. A third
-       attempt needs a machine with the memory free.
-   * - ``axi_mst_large``, ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*``), the feeder (``feed_*``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
-     - Not run in the time available. The rows were laid out one at a
-       time on the shared 8-core machine at a load average of 14 to 39,
-       the scoreboard's two attempts took 78 minutes. The scratchpad and
-       the large accumulator slice were held back for the change of the
-       RAM wrappers (``jm_ram_sp``, ``jm_ram_1r1w``) and have not been
-       laid out with it. The sequencer (35,611 cells), ``cmd_fetch``
-       (31,317), ``cmd_decode`` (45,835), ``feed_wtcol`` (36,045),
-       ``pe_col`` (about 37,600) and ``acc_slice_large`` (32,891) are
-       above 20,000 cells and need an hour or more each.
+       kernel's out-of-memory killer stopped the detailed router while
+       other jobs filled its 24 GB: the first in its first pass at 4.1
+       GB, the second in its second pass at 5.9 GB with 2,916 violations
+       left at 60% of the pass. The global-route report gives a worst
+       setup slack of 0.217 ns and a worst hold slack of 0.023 ns with
+       estimated parasitics. A third attempt needs a machine with the
+       memory free.
+   * - ``axi_mst_large``, ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*``), the feeder (``feed_*`` except ``feed_tpose``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+     - Not run in the time available. The rows are laid out one at a time
+       on the shared 8-core machine, whose load average was 14 to 39
+       during these runs, and the scoreboard's two attempts took 78
+       minutes. The scratchpad and the large accumulator slice were held
+       back for the change of the RAM wrappers (``jm_ram_sp``,
+       ``jm_ram_1r1w``) and have not been laid out with it. The sequencer
+       (35,611 cells), ``cmd_fetch`` (31,317), ``cmd_decode`` (45,835),
+       ``feed_wtcol`` (36,045), ``pe_col`` (about 37,600) and
+       ``acc_slice_large`` (32,891) are above 20,000 cells and need an
+       hour or more each.
    * - ``feed_tpose``
      - Not run. The transpose buffer is 173,720 cells in ``make synth``
        (32,768 bits of flops), past 40,000, and ``jm_feed_tpose`` has no
