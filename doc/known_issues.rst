@@ -657,7 +657,15 @@ no result.
        setup slack of 0.217 ns and a worst hold slack of 0.023 ns with
        estimated parasitics. A third attempt needs a machine with the
        memory free.
-   * - ``axi_mst_large``, ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*``), the feeder (``feed_*`` except ``feed_tpose``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+   * - ``axi_mst_large``
+     - Fails. The first attempt (commit da4cbf4, ``make
+       pnr-axi_mst_large``) stopped at pin placement with PPL-0024: the
+       512-bit build has 3,702 pins, which need a die perimeter of 355
+       um, and the die sized at 40% utilization for 12,936 cells has 279
+       um. ``syn/pnr.mk`` now lays this row out at 20% utilization, which
+       gives about 394 um, and that second attempt was not run in the
+       time available.
+   * - ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*``), the feeder (``feed_*`` except ``feed_tpose``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
      - Not run in the time available. The rows are laid out one at a time
        on the shared 8-core machine, whose load average was 14 to 39
        during these runs, and the scoreboard's two attempts took 78

@@ -31,6 +31,8 @@ pnr_design_axi_mst := jm_axi_mst
 pnr_params_axi_mst := $(PNR_SMALL)
 pnr_design_axi_mst_large := jm_axi_mst
 pnr_params_axi_mst_large := $(PNR_LARGE)
+# 3,702 pins need a perimeter of 355 um, and 40% utilization gives 279 um
+pnr_flow_axi_mst_large := CORE_UTILIZATION=20
 pnr_design_seq := jm_seq
 pnr_params_seq := $(PNR_SMALL)
 pnr_design_seq_large := jm_seq
