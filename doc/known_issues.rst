@@ -665,7 +665,7 @@ no result.
        um. ``syn/pnr.mk`` now lays this row out at 20% utilization, which
        gives about 394 um, and that second attempt was not run in the
        time available.
-   * - ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*``), the feeder (``feed_*`` except ``feed_tpose``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+   * - ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*`` except ``cmd_ranges``), the feeder (``feed_*`` except ``feed_tpose``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
      - Not run in the time available. The rows are laid out one at a time
        on the shared 8-core machine, whose load average was 14 to 39
        during these runs, and the scoreboard's two attempts took 78

@@ -164,7 +164,7 @@ packages.
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | 0.142 ns at commit 69ba53a | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | 0.212 ns at commit 36dce41. The run on commit 6ed2abe passed the flow's memory guard and was stopped after about three hours in Yosys, in the ABC mapping of the feeder, without a result. | `make synth` |
-| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b) and the registers (commit 0d4ca56) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard has no result, because the out-of-memory killer of the shared machine stopped its detailed router twice, the large AXI master stopped at pin placement, and the other rows were not run in the time available (see Layout below). | `make pnr` |
+| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56) and the range checks of the command processor (commit 424e0f4) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard has no result, because the out-of-memory killer of the shared machine stopped its detailed router twice, the large AXI master stopped at pin placement, and the other rows were not run in the time available (see Layout below). | `make pnr` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,185 of 3,223) and 97.9% of branches (1,841 of 1,880), all 151 cover points hit, commit 1bbf03b | `make coverage` in `.ci/run` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes | missed, passed in 4,136 s at commit 1bbf03b (lint 366 s, formal 535 s, elab 1,803 s, test 3,964 s, coverage 3,980 s, mutants 4,135 s), with `make test-top-large` running on the same machine | `.ci/run` |
@@ -216,7 +216,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `cmd_control` | command processor: control | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_write` | command processor: record writes | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_retire` | command processor: retirement | not run |  |  |  |  |  |  | not run in the time available |
-| `cmd_ranges` | command processor: range checks | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_ranges` | command processor: range checks | 424e0f4 | 1,836 | 0.668 | 0.072 | 0.990 | 0.051 | 1.9 GB, 16 min | pass |
 | `cmd_queue` | command processor: DMA queue (one of three engine queues) | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_walk` | feeder: one of three walkers | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_reader` | feeder: one of three readers | not run |  |  |  |  |  |  | not run in the time available |
