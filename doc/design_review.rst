@@ -168,12 +168,16 @@ The state of every test is in ``dv/tests/README.rst`` and
      - Neither build can be laid out, nor the large build synthesized flat,
        within 24 GB. The large array alone is about 5 million cells.
      - make pnr runs units under 40,000 cells whole and the others at
-       reduced sizes. make synth is hierarchical with the PE, FP32 adder
-       and CORDIC stage synthesized once.
-     - ``make synth``, small top at 69ba53a (2,615,237 cells with its
-       blocks as timing models) and large top at 36dce41. ``make pnr``,
-       PE and CORDIC stage routed at both corners, the other units
-       without a result (``doc/known_issues.rst``, Layout)
+       reduced sizes. make synth is hierarchical. The PE, reduction
+       column, accumulator slice, feeder buffers and post-processor are
+       synthesized once and read by the tops as timing models.
+     - ``make synth``, large top at 3c2caa6 (17,689,032 cells with its
+       blocks as timing models, worst slack -0.0005 ns on the DMA
+       completion into the command processor's stop point, whose cause
+       89bdeb4 removes) and small top at 69ba53a. Every block and
+       unit has a figure of 3c2caa6 (``doc/known_issues.rst``, Timing).
+       ``make pnr``, PE and CORDIC stage routed at both corners, the
+       other units without a result (``doc/known_issues.rst``, Layout)
    * - DR-12
      - high
      - The small build cannot hold the 512 KiB of operands of the 512 cubed
@@ -189,9 +193,10 @@ The state of every test is in ``dv/tests/README.rst`` and
        2.35 ns.
      - One iteration per stage, or two only in the radix-4 redundant form.
      - ``jm_sfu_stage`` holds one iteration (one 48-bit addition per
-       coordinate). ``make synth`` times the stage alone (0.343 ns slack
-       at 36dce41) and all 73 stages inside ``sfu_lane`` (0.574 ns at
-       69ba53a).
+       coordinate). ``make synth`` at 3c2caa6 times the stage alone
+       (``cordic_stage``, 0.343 ns slack) and all 73 stages inside
+       ``sfu_lane`` (0.574 ns), the lane model inside ``vpu_large``
+       (0.200 ns) and ``vpu_small``, and those inside the large top.
    * - DR-14
      - high
      - A long matmul (command 0) and an independent load (command 1) run

@@ -42,8 +42,9 @@ Limits of what is built
        transposed A only for passes that fill whole blocks.
    * - The transpose and column buffers of the feeder are flops: 131,072
        bits for A and 65,536 for B in the large build, 32,768 and 8,192
-       in the small build. Their area and timing have not been run
-       through make synth.
+       in the small build. ``make synth`` maps each of them as a block
+       of its own (663,704 cells for the large transpose and 366,582 for
+       the large column buffer, Timing).
      - A block is written by stored row and read by array row in the same
        cycles, which one macro port cannot serve.
    * - The scoreboard's ordering proof (``make formal-sb``, tasks order
@@ -72,7 +73,8 @@ Limits of what is built
        can fall in the same cycle. Each port adds one id and region
        comparison per entry on the path from a release port to
        ``sb_cmd_reg_ready``. The block meets 2.08 ns with 7 ports (timing
-       table below), but the tops have not been synthesized with them.
+       table below), and so does the large top of 3c2caa6 with them. The
+       small top has not been synthesized with them.
    * - The cancel and abort sweeps write one record at a time.
      - They run once per error or abort, so one AXI round trip per swept
        command was kept for simplicity.
@@ -110,8 +112,9 @@ Limits of what is built
        response of the same cycle, which comes from the B register slice
        of the AXI master and goes on to its address arbiter.
      - An OKAY response frees its slot in the cycle it arrives, which one
-       record per cycle with four outstanding needs. Neither ``jm_cmd``
-       nor a top has been synthesized with it.
+       record per cycle with four outstanding needs. The command
+       processor alone and the large top of 3c2caa6 contain it, and
+       neither has its worst path there (Timing).
    * - A matmul that stages operands starts while buffers of earlier
        matmuls are held only when its buffers lie outside theirs or have
        exactly the same slot addresses. Otherwise it waits until every
@@ -144,20 +147,6 @@ Limits of what is built
        checks rest during an abort and from a failed completion until the
        abort, because the engines of a failed command run on after its
        ranges were released.
-   * - The sequencer has been timed as a block, and the tops have not
-       been synthesized with it.
-     - ``make synth`` does not list it as a unit. Run as extra units of
-       the same flow (``make syn_design_seq_small=jm_seq
-       'syn_params_seq_small=BUILD jm_pkg::JM_BUILD_SMALL'
-       'SYN_UNITS=seq_small' build/synth/seq_small.sta``, and the
-       same for the large build), it meets 2.08 ns with 0.171 ns of slack
-       on the small build (32,930 cells) and 0.078 ns on the large build
-       (31,084 cells). The worst path runs from the group walk's N count
-       through the prefetch descriptor to the DMA port, inside the 0.52 ns
-       output delay of the SDC. The halved tiles and the start with held
-       buffers (commits ea85d45 and b79cc29) have not been timed. Both
-       decide in a cycle of their own from registers (the tile height in
-       the group walk, the layout comparison before the start).
    * - The accumulator's abort wait (ABORT_FLUSH, ARRAY_LAT + COLRED_LAT
        + 1 cycles) relies on ``COLRED_LAT`` in ``jm_pkg``, which
        ``jm_colred_col`` does not use to set its own stage count.
@@ -216,8 +205,9 @@ Limits of what is built
      - Each vector is held in one RAM of 128 lines. Longer rows would
        need more macros.
    * - The held vector lines of the post-processor add 16 RAM macros of
-       128 x 64 bits to the large build and 8 to the small build. The
-       post-processor has not been through ``make synth`` with them.
+       128 x 64 bits to the large build and 8 to the small build. Their
+       area is in the post-processor's figures of ``make synth``
+       (Timing).
      - A flop store of 128 lines per vector would hold 131,072 bits on
        the large build.
    * - A post-process with normalize spends one extra beat per row.
@@ -331,277 +321,220 @@ the cases where that choice would decide a result.
 Timing
 ------
 
-``make synth`` (outside CI, see ``syn/README.rst``) times every block
-and both tops at the ASAP7 slow corner against the 2.08 ns clock. The
-figures are pre-layout, with ideal clocks and no wire delay, so they do
-not show that timing closes after placement and routing. A block's
-slack includes the 0.52 ns input and output delays of the SDC on its
-ports. Each row names the commit whose RTL was measured.
+``make synth`` (outside CI, see ``syn/README.rst``) times every block,
+every unit and both tops at the ASAP7 slow corner against the 2.08 ns
+clock. The figures are pre-layout, with ideal clocks and no wire delay,
+so they do not show that timing closes after placement and routing. A
+block's or unit's slack includes the 0.52 ns input and output delays of
+the SDC on its ports. Each row names the commit whose RTL was measured.
+Some netlists of 3c2caa6 were made from the RTL of 471e8a8, which has
+the same logic outside the accumulator slice (``syn/README.rst``,
+Results).
 
 .. list-table::
    :header-rows: 1
 
-   * - Block or top
+   * - Block, unit or top
      - Commit
      - Worst slack
      - Worst path
      - Cells
      - Area (um2)
    * - PE (``jm_pe``)
-     - 69ba53a
+     - 3c2caa6
      - 0.402 ns
      - ``left_pe_act`` to ``product_s1``
      - 2,350
      - 307
    * - FP32 adder (``jm_fp32_add``)
-     - 36dce41
-     - 0.711 ns
+     - 3c2caa6
+     - 0.778 ns
      - ``in_a`` to ``swap_s1``
-     - 2,696
-     - 342
+     - 2,676
+     - 343
    * - Reduction column, large (``jm_colred_col``)
-     - 36dce41
+     - 3c2caa6
      - 0.912 ns
      - ``array_colred_psum`` to ``exponent_s1``
      - 12,531
      - 1,706
    * - Reduction column, small
-     - 69ba53a
+     - 3c2caa6
      - 0.838 ns
      - ``array_colred_psum`` to ``wide_value_s1``
      - 7,697
      - 1,011
    * - Accumulator slice, large (``jm_acc_slice``)
-     - 36dce41
-     - 0.821 ns
-     - FP32 adder ``align_s2`` to ``add_s3``
-     - 32,891
-     - 6,834
+     - 3c2caa6
+     - 0.882 ns
+     - ``g_col[1].g_link[1].u_add.align_s2`` to ``g_col[1].g_link[1].u_add.add_s3``
+     - 33,719
+     - 6,936
    * - Accumulator slice, small
-     - 69ba53a
-     - 0.870 ns
-     - ``late_s2`` to FP32 adder ``swap_s1``
-     - 8,592
-     - 3,312
+     - 3c2caa6
+     - 0.996 ns
+     - ``g_col[1].g_link[0].u_add.norm_s4`` to ``g_col[1].g_link[0].u_add.out_sum``
+     - 9,396
+     - 3,413
    * - Special-function lane (``jm_sfu_lane``)
-     - 69ba53a
+     - 3c2caa6
      - 0.574 ns
-     - Argument reduction, ``prep`` to ``prep``
+     - ``u_reduce.prep`` to ``u_reduce.prep``
      - 228,656
      - 28,455
    * - CORDIC stage (``jm_sfu_stage``)
-     - 36dce41
+     - 3c2caa6
      - 0.343 ns
      - ``in_vec`` to ``out_vec``
      - 2,898
      - 353
-   * - Scoreboard (``jm_sb``), 26 entries, 7 release ports
-     - e8da6be
+   * - Transpose buffer, large (``jm_feed_tpose``)
+     - 3c2caa6
+     - 0.450 ns
+     - ``pass_offset`` to ``pass_done``
+     - 663,704
+     - 97,146
+   * - Transpose buffer, small
+     - 3c2caa6
+     - 0.507 ns
+     - ``pass_offset`` to ``pass_done``
+     - 169,300
+     - 24,468
+   * - Column buffer for transposed B, large (``jm_feed_wtcol``)
+     - 3c2caa6
+     - 0.609 ns
+     - ``tile_row`` to ``tile_data``
+     - 366,582
+     - 53,118
+   * - Column buffer for transposed B, small
+     - 3c2caa6
+     - 0.640 ns
+     - ``tile_row`` to ``tile_data``
+     - 34,725
+     - 4,967
+   * - Post-processor, large (``jm_vpu``), lanes as timing models
+     - 3c2caa6
+     - 0.200 ns
+     - ``u_lanes_out.g_lane_out[11].u_lane_out.u_cvt.round_s3`` to ``u_lanes_out.g_lane_out[11].u_lane_out.u_cvt.out_code``
+     - 4,234,032
+     - 542,383
+   * - Post-processor, small, lanes as timing models
+     - 3c2caa6
+     - 0.334 ns
+     - ``u_ctrl_norm.out_data`` to ``u_lanes_out.g_lane_out[0].u_lane_out.u_normalize.part_s1``
+     - 1,117,147
+     - 145,476
+   * - Scoreboard (``jm_sb``), 26 entries, 7 release ports, alone
+     - 3c2caa6
      - 0.396 ns
      - ``unit_sb_release_id`` to ``sb_cmd_reg_ready``
      - 14,177
      - 2,017
-   * - Small top, blocks as timing models
-     - 69ba53a
-     - 0.142 ns
-     - ``u_regs.ring_log2_q`` to ``u_cmd.u_fetch.fetch_slot``
-     - 2,615,237 (907,125 outside the blocks)
-     - 448,731
-   * - Large top, blocks as timing models
-     - 36dce41
-     - 0.212 ns
-     - ``u_regs.sem_idx_q`` to ``u_cmd.cmd_regs_status``
-     - 16,501,976
-     - 2,583,108
-
-The cells and area of a top include every block instance and the SRAM
-macros. The small top and its four blocks were measured by ``make
-build/synth/top_small.sta`` at 69ba53a. The PE, the small reduction
-column and the special-function lane give the same figures there as at
-ea85d45 and 36dce41. The FP32 adder alone and the large-build blocks
-have not been synthesized since commit bc6e742 changed the adder (shared
-leading-zero count and stage valids). The small accumulator slice, which
-contains the adder, is the row above.
-
-The small top meets at 69ba53a. Its worst path runs from the ring size
-register of ``jm_regs`` through the burst sizing of ``jm_cmd_fetch``
-(ring mask, slots to the tail and to the ring end, the smallest of four
-counts) into the fetch pointer. The next tightest units are the
-post-processor (0.312 ns, output conversion of lane 1), the sequencer
-(0.385 ns, the held matmul into the plan), the DMA (0.515 ns) and the
-PE array inputs (0.519 ns). The earlier miss of commit 6c90cf9
-(-0.142 ns from ``u_dma.u_rd.u_pack.u_out_fifo.rd_ptr_q`` through the
-scratchpad grant into the feeder's walkers) is closed by the walker
-request queue of commit dbb216e, and the same start point now reaches
-the feeder with 0.556 ns. Commit 5e1142c picks the next fetch pointer
-from sums formed beside the burst sizing, which takes a 16-bit addition
-off the worst path, and the small top has not been timed with it.
-
-Units that the tops synthesize as ordinary logic are also timed alone,
-as units of ``make synth`` (``cmd_small``, ``cmd_large``, ``seq_small``,
-``seq_large``, ``dma_small``, ``feed_small``, ``vpu_small``, each run as
-``make build/synth/<unit>.sta``). Every port then carries the 0.52 ns input or
-output delay of the SDC.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit alone
-     - Commit
-     - Worst slack
-     - Worst path
-     - Cells
-     - Area (um2)
-   * - Command processor (``jm_cmd``), small
-     - 6ed2abe
-     - -0.042 ns (missed)
-     - ``regs_cmd_ctrl`` (ring size) to the fetch pointer
-     - 107,438
-     - 15,066
-   * - Command processor, small
-     - 10d3050
-     - 0.022 ns
-     - ``regs_cmd_ctrl`` (ring tail) to the fetch pointer
-     - 106,510
-     - 14,993
-   * - Command processor, large
-     - 10d3050
-     - -0.073 ns (missed)
-     - ``regs_cmd_ctrl`` (ring tail) to the fetch pointer
-     - 105,331
-     - 14,791
-   * - Command processor, small
-     - 161bab4
-     - 0.080 ns
-     - ``dma_cmd_done`` to the stop point (``u_control.stop_id_q``)
-     - 106,900
-     - 15,039
-   * - Command processor, large
-     - 161bab4
-     - 0.171 ns
-     - ``regs_cmd_ctrl`` (ring tail) to the burst queue of fetch
-     - 106,246
-     - 14,860
-   * - Sequencer (``jm_seq``), small
-     - 7a429f0
-     - 0.181 ns
-     - ``u_group.height_log2_q`` to ``seq_dma_desc`` (row bytes of the
-       prefetch descriptor)
-     - 31,773
-     - 4,245
-   * - Sequencer, small
-     - 62c0bfd
-     - 0.230 ns
-     - ``u_plan.plan`` to ``seq_dma_desc``
-     - 35,611
-     - 4,757
-   * - Sequencer, large
-     - 62c0bfd
-     - 0.155 ns
+   * - Command processor, large (``jm_cmd``), alone
+     - 89bdeb4
+     - 0.220 ns
+     - ``regs_cmd_ctrl`` to ``u_fetch.fetch_slot``
+     - 105,879
+     - 14,862
+   * - Command processor, small, alone
+     - 89bdeb4
+     - 0.052 ns
+     - ``regs_cmd_ctrl`` to ``u_fetch.fetch_slot``
+     - 107,025
+     - 15,041
+   * - Sequencer, large (``jm_seq``), alone
+     - 3c2caa6
+     - 0.204 ns
      - ``u_group.height_log2_q`` to ``seq_dma_desc``
-     - 34,150
-     - 4,607
-   * - DMA (``jm_dma``), small
-     - 62c0bfd
+     - 34,260
+     - 4,613
+   * - Sequencer, small, alone
+     - 3c2caa6
+     - 0.216 ns
+     - ``u_group.height_log2_q`` to ``seq_dma_desc``
+     - 35,959
+     - 4,798
+   * - DMA, large (``jm_dma``), alone
+     - 3c2caa6
+     - 0.747 ns
+     - ``u_wr.u_agen.cursor_q`` to ``u_wr.u_agen.cursor_q``
+     - 261,136
+     - 35,346
+   * - DMA, small, alone
+     - 3c2caa6
      - 0.782 ns
      - ``cmd_eng_abort`` to ``u_wr.u_agen.index1_q``
      - 221,503
      - 30,168
-   * - Feeder (``jm_feed``), small
-     - 62c0bfd
-     - 0.153 ns
+   * - Feeder, large (``jm_feed``), buffers as timing models, alone
+     - 3c2caa6
+     - 0.235 ns
      - ``wt_wr_ptr_q`` to ``u_wt_reader.credit_q``
-     - 282,780
-     - 39,126
-   * - Post-processor (``jm_vpu``), small, lanes as timing models
-     - 6022322
-     - 0.505 ns
-     - ``u_ctrl_norm.out_data`` to the output normalization of lane 1
-     - 202,986 (outside its four special-function lanes)
-     - 31,717
+     - 1,181,317
+     - 172,022
+   * - Feeder, small, buffers as timing models, alone
+     - 3c2caa6
+     - 0.157 ns
+     - ``wt_wr_ptr_q`` to ``u_wt_reader.credit_q``
+     - 278,763
+     - 39,431
+   * - Large top, blocks as timing models
+     - 3c2caa6
+     - -0.0005 ns (missed)
+     - ``u_dma.g_queue[0].u_order_fifo.rd_ptr_q`` to ``u_cmd.u_control.stop_id_q``
+     - 17,689,032
+     - 2,759,562
+   * - Small top, blocks as timing models
+     - 69ba53a
+     - 0.142 ns
+     - ``u_regs.ring_log2_q`` to ``u_cmd.u_fetch.fetch_slot``
+     - 2,615,237
+     - 448,731
 
-The command processor missed alone on paths from ``regs_cmd_ctrl``,
-whose bits are flops of ``jm_regs``. At 6ed2abe the ring size reached
-the fetch pointer through the ring mask and the burst sizing with
--0.042 ns, and the semaphore write data reached the semaphores through
-a 32-bit addition with -0.002 ns. The flow maps every addition as a
-carry chain of MAJ cells (about 47 ps a bit), so a 32-bit addition takes
-1.5 ns and does not fit behind a port with 0.52 ns of input delay.
-Commit 10d3050 removes both causes. Fetch and control read flopped
-copies of the ring size and base, which software can write only while
-the ring is disabled. A signal whose semaphore the register port writes
-in the same cycle waits one cycle and then adds to the written value,
-so the written value reaches the semaphore without an adder. The ring
-tail was then the worst input, through the subtraction that counts the
-slots to the tail (0.022 ns small, -0.073 ns large). Commit 161bab4
-compares the tail with the fetch pointer plus each count below the
-buffer depth instead, which gives the same clipped count without a
-subtraction behind the port, and both builds meet alone. The tail now
-reaches the fetch pointer with 0.215 ns on the small build. The
-tightest path between the block's own flops runs from the read pointer
-of the decode output queue through the issue decision into the
-semaphores (0.171 ns small). The behaviour of 161bab4 is cycle for
-cycle that of 10d3050 (the same logs of the control testbench).
+The large top misses 2.08 ns by 0.5 ps. Its worst path starts at the
+read pointer of the DMA's order FIFO for the command queue
+(``u_dma.g_queue[0].u_order_fifo.rd_ptr_q``) and ends at the stop point
+of the command processor (``u_cmd.u_control.stop_id_q``). The DMA's
+completion port is combinational from the order FIFO and the held
+completions, and it reaches the port after 0.68 ns, later than the
+0.52 ns of the port budget. In ``jm_cmd_control`` the failing completion
+then passes a chain of age comparisons. The loop over the three engines
+compares each failing completion with the winner of the engines before
+it, and the winner is compared once more with the held stop point, so
+the DMA's id goes through three subtractions and comparisons in series
+(about 1.37 ns). Commit 89bdeb4 removes that chain. The stop point now
+compares the age of every failing candidate and of the held stop point
+with every other one in parallel and takes the oldest. Ages are 3 bits,
+and equal ages mean the same id, so the order of the old loop made no
+difference and the stop point is the same. The command processor alone
+at 89bdeb4 has 1.016 ns of slack from ``dma_cmd_done`` to ``stop_id_q``
+(small build, 0.080 ns at 161bab4), and its worst path is now the ring
+tail into the fetch pointer (0.052 ns). ``make test-ctrl`` (both builds,
+seeds 1, 29 and 4711), ``make formal-cmd`` and ``make lint-small`` pass
+at 89bdeb4. Neither top has been timed with 89bdeb4. The small top has
+not been timed since 69ba53a, and its run at 3c2caa6 has no result.
+
+The tops read the feeder's transpose and column buffers, the
+post-processor, the PE, the reduction column and the accumulator slice
+as timing models, each synthesized once. The buffers are mapped with
+the flow's area script (``syn/README.rst``, Blocks), so their figures
+are those of a single ABC mapping pass. The large transpose is 663,704
+cells and the large column buffer 366,582, which is why a top that
+mapped them inside the feeder ran for hours. The large top's Yosys run
+now takes 1 h 42 min and 2.8 GB on the loaded machine, and its OpenSTA
+run 4 minutes and 4.0 GB.
 
 The sequencer's worst path alone ends at its DMA descriptor output,
 combinational from the held plan and the tile height through the row
 count and the row bytes of the prefetch request. Inside a top the DMA
 registers that descriptor, so the 0.52 ns output delay of the unit alone
-stands in for the DMA's intake. The sequencer of 62c0bfd (split into
-submodules, with the early release of its regions) meets alone on both
-builds, and no path from an input port is under 0.3 ns. The large build
-meets on the same path (0.155 ns, 0.078 ns before the split), and
-between its own flops from the command register into the A reservation
-of the plan (0.319 ns). The DMA alone, with its early release ports,
-meets with 0.782 ns, and its worst path starts at the abort port.
-
-The feeder alone keeps the boundaries of its submodules, so that ABC
-maps each of them on its own. An earlier flat run had not ended after
-90 minutes in ABC. On the small build its worst path runs from the
-weight-line write pointer into the credit count of the weight reader
-(0.153 ns). The flop transpose (``jm_feed_tpose``, 32,768 bits) takes
-173,720 cells and 24,464 um2 with 32,811 flops, and the column buffer
-for transposed B (``jm_feed_wtcol``, 8,192 bits) takes 36,045 cells and
-4,838 um2 with 6,152 flops. Synthesis removes the 2,048 bits that no
-tile reads (bytes 16 to 31 of columns 8 to 15, which the split mode
-never selects). The large build's buffers (131,072 and 65,536 bits)
-were not run alone.
-
-The post-processor alone reads its four special-function lanes as the
-timing model of ``sfu_lane``, like a top. Its worst path runs from the
-control pipe into the output normalization of lane 1 (0.505 ns). The
-held scale and bias lines are 11 ``fakeregfile_128x64`` macros, whose
-area is in the figure.
-
-The large top of commit 9e084a5 was not timed. Yosys stopped after 55
-minutes at the flow's memory guard, because the feeder's column buffer
-for transposed B (``jm_feed_wtcol``) is a single memory of 65,536 bits
-in the large build, above the ``SYNTH_MEMORY_MAX_BITS`` of 8,192 then
-set in ``syn/config.mk``. Commit dbb216e raises the guard to 65,536
-bits. The large top of commit 6ed2abe passed the guard, with that
-column buffer as its largest memory, and reached technology mapping
-after about 110 minutes. Its ABC mapping of the feeder, whose transpose
-and column buffers are flops, was still running about an hour later,
-when the run was stopped to free the machine for the large-build tests.
-It has no timing result, so the last figure of
-the large top is still the one of commit 36dce41, before the sequencer,
-scoreboard, transposes and walker queue. At that commit the next
-tightest units of the large top were the post-processor (0.245 ns, from
-the control pipe into the output normalization of lane 15), the feeder
-(0.269 ns, from the DMA read FIFO pointer) and the PE array (0.306 ns,
-on the weight bank bits). The small top has not been synthesized since
-69ba53a.
+stands in for the DMA's intake.
 
 The lane is timed with all 73 of its CORDIC stages, so the GELU and
 k ln2 multipliers of the argument reduction and the rounding multiplier
-are covered. Run as extra units of the same flow, the argument
-reduction (``jm_sfu_reduce``) has the same worst path and the rounding
-(``jm_sfu_round``) meets with 0.195 ns on a path from its input port.
-The scoreboard's worst path is combinational from a release port to the
-registration ready, through about 15 cells. Alone, with every release
-port driven, it gives the figures of c78db7c again at 7a429f0. In the
-small top of 69ba53a, where the region-release ports are tied, the
-scoreboard's worst path (0.890 ns) stays inside its table.
+are covered. The scoreboard's worst path alone is combinational from a
+release port to the registration ready, through about 15 cells, with
+all seven release ports driven.
 
 Synthesis does not buffer a net that leaves a kept module. The B scale
 valid and bank bits that the feeder broadcasts to the 64 reduction
