@@ -175,7 +175,8 @@ The state of every test is in ``dv/tests/README.rst`` and
        blocks as timing models, worst slack -0.0005 ns on the DMA
        completion into the command processor's stop point, whose cause
        89bdeb4 removes) and small top at 69ba53a. Every block and
-       unit has a figure of 3c2caa6 (``doc/known_issues.rst``, Timing).
+       unit has a figure of 3c2caa6, the command processor of 89bdeb4
+       (``doc/known_issues.rst``, Timing).
        ``make pnr``, PE and CORDIC stage routed at both corners, the
        other units without a result (``doc/known_issues.rst``, Layout)
    * - DR-12
