@@ -174,7 +174,9 @@ The state of every test is in ``dv/tests/README.rst`` and
      - ``make synth``, large top at 3c2caa6 (17,689,032 cells with its
        blocks as timing models, worst slack -0.0005 ns on the DMA
        completion into the command processor's stop point, whose cause
-       89bdeb4 removes) and small top at 69ba53a. Every block and
+       89bdeb4 removes) and small top at 3c2caa6 (2,646,538 cells,
+       -0.012 ns on the feeder's weight-loaded event into the
+       sequencer, not fixed yet). Every block and
        unit has a figure of 3c2caa6, the command processor of 89bdeb4
        (``doc/known_issues.rst``, Timing).
        ``make pnr``, PE and CORDIC stage routed at both corners, the

@@ -73,8 +73,8 @@ Limits of what is built
        can fall in the same cycle. Each port adds one id and region
        comparison per entry on the path from a release port to
        ``sb_cmd_reg_ready``. The block meets 2.08 ns with 7 ports (timing
-       table below), and so does the large top of 3c2caa6 with them. The
-       small top has not been synthesized with them.
+       table below). In both tops of 3c2caa6 the worst path into the
+       scoreboard has 0.818 ns (large) and 0.844 ns (small).
    * - The cancel and abort sweeps write one record at a time.
      - They run once per error or abort, so one AXI round trip per swept
        command was kept for simplicity.
@@ -485,11 +485,11 @@ Results).
      - 17,689,032
      - 2,759,562
    * - Small top, blocks as timing models
-     - 69ba53a
-     - 0.142 ns
-     - ``u_regs.ring_log2_q`` to ``u_cmd.u_fetch.fetch_slot``
-     - 2,615,237
-     - 448,731
+     - 3c2caa6
+     - -0.012 ns (missed)
+     - ``u_feed.wt_wr_ptr_q`` to ``u_seq.u_release.passes_loaded_q``
+     - 2,646,538
+     - 456,298
 
 The large top misses 2.08 ns by 0.5 ps. Its worst path starts at the
 read pointer of the DMA's order FIFO for the command queue
@@ -511,8 +511,22 @@ at 89bdeb4 has 1.016 ns of slack from ``dma_cmd_done`` to ``stop_id_q``
 (small build, 0.080 ns at 161bab4), and its worst path is now the ring
 tail into the fetch pointer (0.052 ns). ``make test-ctrl`` (both builds,
 seeds 1, 29 and 4711), ``make formal-cmd`` and ``make lint-small`` pass
-at 89bdeb4. Neither top has been timed with 89bdeb4. The small top has
-not been timed since 69ba53a, and its run at 3c2caa6 has no result.
+at 89bdeb4. Neither top has been timed with 89bdeb4. In the small top of
+3c2caa6 the same path meets with 0.047 ns.
+
+The small top misses 2.08 ns by 12 ps. Its worst path starts at the
+weight-line write pointer of the feeder (``u_feed.wt_wr_ptr_q``), which
+drives the weight-loaded event (``feed_seq_wt_loaded``) through a chain
+of seven buffers and about 0.7 ns of logic, and the event reaches the
+port after 1.21 ns. The sequencer's release counter
+(``u_seq.u_release.passes_loaded_q``, 24 bits) adds the event to its
+count, and the mapping takes the event in as the carry into a ripple of
+OR cells, which adds 0.85 ns. The large top has the same path with
+0.225 ns. The fix belongs at the feeder's port, which is later than the
+0.52 ns of the port budget, and is not made yet. Either the feeder
+registers the event, which delays the release of B by one cycle, or
+the sequencer counts from a registered copy of it. No RTL change was
+made for this path.
 
 The tops read the feeder's transpose and column buffers, the
 post-processor, the PE, the reduction column and the accumulator slice

@@ -162,7 +162,7 @@ packages.
 | exp, tanh, sigmoid in BF16 | 1 ULP | 0.500 ULP each | `make sfu-accuracy` |
 | DMA sustained rate, long load and store, 200-cycle latency, both builds | 1 beat per cycle | 1.000 beats per cycle (commit 6ed2abe) | `make test-dma` |
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
-| Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | 0.142 ns at commit 69ba53a | `make synth` |
+| Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | missed, -0.012 ns at commit 3c2caa6, on the feeder's weight-loaded event into the sequencer's release counter, not fixed yet (`doc/known_issues.rst`, Timing) | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | missed, -0.0005 ns at commit 3c2caa6, on the DMA's completion port into the stop point of the command processor. Commit 89bdeb4 removes the chain of comparisons behind that port and has not been timed in a top (`doc/known_issues.rst`, Timing). | `make synth` |
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. Five units pass (registers, PE, reduction column, accumulator slice, CORDIC stage). The AXI master fails in clock tree synthesis, and the other units have no result yet (see Layout below). | `make pnr` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,185 of 3,223) and 97.9% of branches (1,841 of 1,880), all 151 cover points hit, commit 1bbf03b | `make coverage` in `.ci/run` |
