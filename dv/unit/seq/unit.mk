@@ -9,9 +9,10 @@ SEQ_UNIT_DEPS := $(wildcard rtl/seq/* dv/sva/jm_seq* $(SEQ_UNIT_DIR)/*) rtl/jm_p
 	rtl/common/jm_fifo.sv dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv
 SEQ_SEEDS := 1 2 3 4
 
-# The testbench is compiled at -O0. Its small build took 98 user CPU seconds and its four seeds 25
-# at -O0, against about 190 and 8 at -O1.
-SEQ_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0
+# The testbench stays at -O1. At -O0 its small build took 98 user CPU seconds against about 190,
+# but a mutant copy that runs its seeds to a late failure then took about 800 CPU seconds
+# against 263.
+SEQ_OPT_FLAGS :=
 COVERAGE_FILES += $(foreach build,$(BUILDS),$(foreach seed,$(SEQ_SEEDS),$(BUILD_DIR)/unit-seq-$(build)/seed$(seed).dat))
 
 $(BUILD_DIR)/unit-seq-large/Vtb_seq $(BUILD_DIR)/unit-seq-small/Vtb_seq: \
