@@ -777,8 +777,8 @@ Verification
        ``jm_vpu_cvt`` and ``size_log_of`` of ``jm_vpu_issue``. They are
        not excluded.
    * - Time of ``make ci`` with coverage
-     - Above the CI budget of 100 CPU minutes, so it cannot finish within
-       an hour on 2 cores (CI time below).
+     - 207.5 CPU minutes at commit 6d1210e, above the CI budget of 100,
+       so it cannot finish within an hour on 2 cores (CI time below).
    * - ``make coverage-large``
      - Not run. It needs the small build's report of the same sources in
        ``build/coverage`` (``make coverage`` or ``make ci``) to find the
@@ -942,6 +942,20 @@ Verification
        timing, so one offset meets it, and checks that SEM ends as the
        sum or the written value. A same-cycle write that loses the add
        looks like a write one cycle after it and is not caught.
+   * - Specified behaviour without a top-level test
+     - A reading of the test plan against ``doc/interface.rst`` found no
+       test for a post-process that writes over its own source (the same
+       address and stride, an output no wider than the input), for loads
+       whose memory rows overlap (``mem_stride1`` below ``row_bytes`` or
+       zero) and stores whose scratchpad rows overlap, and for the
+       specified rates of a post-process with normalize, with a row
+       maximum or row sum, and of completion records. The reading was
+       not exhaustive.
+   * - Response to a write of a read-only register in the model
+     - The specification answers OKAY, and ``ctl_reg_responses`` checks
+       that at the ports. The model's ``reg_write`` returns its code for
+       an unspecified response there, and ``reg_access`` does not check
+       the response.
    * - ERR registers after an abort during an error drain
      - The specification sets them at the halt, and the abort prevents the
        halt. ``ctl_abort_halt_drain`` accepts ERR_CAUSE 0 or the cause of
@@ -950,10 +964,10 @@ Verification
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
        formal
-     - Not shown. The parts of ``make ci`` add up to 209 CPU minutes on
-       commit 471e8a8, above the 100 CPU minutes that would
-       keep it within half an hour on 8 cores and an hour on 2 (CI time
-       below).
+     - Missed. ``.ci/run`` passed in 2,846 s with 207.5 CPU minutes at
+       commit 6d1210e on a loaded 8-core machine, above the 100 CPU
+       minutes that would keep it within half an hour on 8 cores and an
+       hour on 2 (CI time below).
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
@@ -1145,12 +1159,16 @@ optimization levels of the fast code, with ccache off.
      - 3
 
 The build outweighs the runs at every level, so the control testbench is
-compiled at -O0, which also suits its mutant copies. The sequencer
-testbench, whose generated C++ files reach 14 MB, is compiled at -O0 as
-well. Its small build took 98 user CPU seconds and its four seeds 25 at
--O0 (``make test-seq`` with the optimization flags given on the command
-line), against about 190 and 8 at -O1 (half of ``make test-seq`` on both
-builds). The PE array testbench stays at -O1, because its small build
+compiled at -O0. The sequencer testbench, whose generated C++ files
+reach 14 MB, stays at -O1. Its small build took 98 user CPU seconds and
+its four seeds 25 at -O0 (``make test-seq`` with the optimization flags
+given on the command line), against about 190 and 8 at -O1 (half of
+``make test-seq`` on both builds), but its mutant copies run their seeds
+up to a late failure. In the ``.ci/run`` of commit 6d1210e, with the
+sequencer at -O0, rows 47 to 50 took 103, 812, 791 and 726 CPU seconds.
+At -O1 (commit 3c6acf2, ``dv/mutants/run.py --ids 47,48,49,50``) they
+took 289, 377, 376 and 383, and ``make test-seq`` took 402 CPU seconds
+on both builds. The PE array testbench stays at -O1, because its small build
 and seeds took 237 user CPU seconds at -O0, more than the 215 of the
 whole of ``make test-array`` at -O1. The elaboration
 checks the flat netlist once, where the script of ``syn/elab_flat.ys``
@@ -1167,6 +1185,38 @@ for all three parts, where the large top alone had taken more than 581
 before, and its 2,654 s of wall time include about 31 minutes of waiting
 for the machine's lock on large jobs. The run was stopped after 64
 minutes, during ``make test`` and ``make mutants`` and before ``make
-formal`` had started, so the CPU time of the whole run on these changes
-is not measured.
+formal`` had started.
+
+``.ci/run`` on a fresh clone of commit 6d1210e, with an empty HOME, on
+all 8 cores of the flow machine beside other work (load average 14 to
+41), passed in 2,846 s wall with 207.5 CPU minutes (11,103 s user and
+1,349 s system). The targets took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall, s
+     - CPU, s (user and system)
+   * - ``make lint``
+     - 700
+     - 115
+   * - ``make formal``
+     - 1,056
+     - 287
+   * - ``make elab``
+     - 1,823
+     - 489
+   * - ``make mutants`` (81 rows, 72 killed, 9 known survivors)
+     - 2,485
+     - 7,212
+   * - ``make test`` (131 small top-level tests passed) and ``make coverage``
+     - 2,834 together
+     - about 4,350, the rest of the run
+
+The mutants take 58% of the CPU time, so the budget of 100 CPU minutes
+cannot be reached by flags. Each copy must compile less, for example by
+keeping the mutated module out of Verilator's inlining so that ccache
+reuses the objects of every other module, and that has not been built.
+``.ci/run`` on 2 cores was not run to its end on any of these commits.
 
