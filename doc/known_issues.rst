@@ -653,19 +653,29 @@ Verification
    * - Check
      - State
    * - Large-build top-level tests (``make test-top-large``)
-     - Run outside CI. On commit 1bbf03b, beside a run of ``.ci/run``,
-       the large top built in about 12 minutes and 113 of the 114 tests
-       of ``top_large.list`` ended within 87 minutes: 112 passed, among
-       them every memory-operand, batch, transpose, staging, concurrency,
-       error, abort, early-release and rate test, and
-       ``dma_load_beside_matmul`` failed (Failing tests). ``mm_dr7_u8_mem``
-       (K = 65,536 with operands in memory) had run for 60 minutes
-       without a result when the run was stopped, so it has no result on
-       this commit. The large model simulates a few hundred cycles per
-       second. The large PE column is a Verilator hierarchical block
-       through ``jm_pe_col_large``, a wrapper without parameters, because
-       Verilator rebuilds a parameterized hierarchical block inside its
-       parent. ``make test-array-large`` was not run on this commit.
+     - Run outside CI. The tests of ``top_large.list`` ran on commit
+       ade6159, the first with the accumulator's read hold and the RAM
+       models that change their read data after its valid cycle, on the
+       large top instrumented for coverage (the top-level part of ``make
+       coverage-large``, with some tests started by hand from the end of
+       the list on the same binary to use idle cores). 121 of the 122
+       tests other than ``mm_dr7_u8_mem`` passed, among them the held-data
+       tests, the control tests and ``mm_dr7_u8_mem_tile`` (K = 65,536
+       from memory, 69,992 cycles). ``dma_load_beside_matmul``, which
+       misses its rate figure on the large build (Failing tests), had not
+       ended when these figures were written. The stop point of the
+       command processor (commit 89bdeb4) came after this run and was
+       tested on the small build and in ``make test-ctrl`` on both builds
+       only. ``mm_dr7_u8_mem`` (six matmuls at K = 65,536 with operands in
+       memory) passed on the large build at commit 471e8a8 in 591,910
+       cycles, 2,440 s of wall time and 2,136 s of CPU time on a machine
+       with a load average near 35, with the binary of ``make
+       build/top-large/jm_top_tb`` started by hand. The large model
+       simulates a few hundred cycles per second. The large PE column is
+       a Verilator hierarchical block through ``jm_pe_col_large``, a
+       wrapper without parameters, because Verilator rebuilds a
+       parameterized hierarchical block inside its parent. ``make
+       test-array-large`` was not run on these commits.
    * - ``make formal``
      - Part of CI. It runs every SymbiYosys task of the scoreboard, the
        command processor, the scratchpad arbiter and the DMA, each with a
@@ -780,8 +790,10 @@ Verification
      - 207.5 CPU minutes at commit 6d1210e, above the CI budget of 100,
        so it cannot finish within an hour on 2 cores (CI time below).
    * - ``make coverage-large``
-     - Not run. It needs the small build's report of the same sources in
-       ``build/coverage`` (``make coverage`` or ``make ci``) to find the
+     - Not run to its end. Its top-level part ran on commit ade6159
+       (above), but the unit runs of the large build and the report were
+       not reached, so the large build has no coverage figure. It needs
+       the small build's report of the same sources in ``build/coverage`` (``make coverage`` or ``make ci``) to find the
        lines that only the large build has. That report and its own write
        the SHA-256 of every file of ``rtl/`` when they run, not when the
        testbenches were built, so a coverage file left from a build of
@@ -792,7 +804,8 @@ Verification
      - B in the scratchpad takes one line per K row, so the largest K that
        fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and
        ``cvt_dr7_u8_sum`` run the full K with operands in memory and pass
-       on the small build.
+       on the small build, and ``mm_dr7_u8_mem`` and
+       ``mm_dr7_u8_mem_tile`` pass on the large build (Verification).
    * - Surviving mutants
      - Every one of the 81 rows in ``dv/mutants/table.csv`` runs in
        ``make mutants``, and none is pending or waived. The known

@@ -62,10 +62,11 @@ operands from memory and stores C through its own DMA queue.
 
 The large build's top-level tests were last run in full on commit
 1bbf03b (112 of 114 passed, `dma_load_beside_matmul` misses its rate
-figure on the large build). `mm_dr7_u8_mem` passed on the large build at
-commit 471e8a8 in 591,910 cycles. The run of `top_large.list` on the
-RTL with the accumulator's read hold (commit ade6159) had not finished
-when these figures were written (`doc/known_issues.rst`, Verification).
+figure on the large build). On commit ade6159, with the accumulator's
+read hold, 121 of the 122 tests other than `mm_dr7_u8_mem` passed and
+`dma_load_beside_matmul` had not ended when these figures were written.
+`mm_dr7_u8_mem` passed on the large build at commit 471e8a8 in 591,910
+cycles (`doc/known_issues.rst`, Verification).
 `doc/known_issues.rst` lists every missing feature, every test that fails
 or cannot run, and every missed target.
 
