@@ -123,9 +123,10 @@ it is the longest build of `make test`. C++ objects go through ccache (`build/cc
 installed. A mutant copy reuses the objects of the Verilator runtime and of
 the testbench's own C++ files, but rarely those of the design, because
 Verilator inlines a unit's modules into one class whose header changes
-with most mutations. The control and sequencer testbenches are compiled
-at -O0, because their builds cost far more than their runs (times in
-`doc/known_issues.rst`). Each testbench is built once per run. Every top-level test is its
+with most mutations. The control testbench is compiled at -O0, because
+its build costs far more than its runs. The sequencer testbench stays at
+-O1, because its mutant copies run long at -O0 (times in
+`doc/known_issues.rst`, CI time). Each testbench is built once per run. Every top-level test is its
 own make target, and `make test-top` fails on a failed or missing result.
 `.ci/run` calls make with `-k`, so one failure does not stop the other
 checks.
