@@ -661,9 +661,9 @@ Verification
        the list on the same binary to use idle cores). 121 of the 122
        tests other than ``mm_dr7_u8_mem`` passed, among them the held-data
        tests, the control tests and ``mm_dr7_u8_mem_tile`` (K = 65,536
-       from memory, 69,992 cycles). ``dma_load_beside_matmul``, which
-       misses its rate figure on the large build (Failing tests), had not
-       ended when these figures were written. The stop point of the
+       from memory, 69,992 cycles). ``dma_load_beside_matmul`` failed as
+       listed (Failing tests), at 0.61 load beats per cycle beside a
+       matmul. The stop point of the
        command processor (commit 89bdeb4) came after this run and was
        tested on the small build and in ``make test-ctrl`` on both builds
        only. ``mm_dr7_u8_mem`` (six matmuls at K = 65,536 with operands in

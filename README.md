@@ -64,7 +64,7 @@ The large build's top-level tests were last run in full on commit
 1bbf03b (112 of 114 passed, `dma_load_beside_matmul` misses its rate
 figure on the large build). On commit ade6159, with the accumulator's
 read hold, 121 of the 122 tests other than `mm_dr7_u8_mem` passed and
-`dma_load_beside_matmul` had not ended when these figures were written.
+`dma_load_beside_matmul` failed as listed.
 `mm_dr7_u8_mem` passed on the large build at commit 471e8a8 in 591,910
 cycles (`doc/known_issues.rst`, Verification).
 `doc/known_issues.rst` lists every missing feature, every test that fails
