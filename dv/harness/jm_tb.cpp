@@ -243,41 +243,26 @@ void Tb::reset(uint64_t cycles) {
 }
 
 uint8_t Tb::axil_write(uint32_t offset, uint32_t value, uint8_t strobe) {
+  return axil_write_timed(offset, value, strobe, true);
+}
+
+uint8_t Tb::axil_write_fixed(uint32_t offset, uint32_t value) {
+  return axil_write_timed(offset, value, 0xF, false);
+}
+
+// the fixed form draws nothing from the random stream, so tests around it keep their stimulus
+uint8_t Tb::axil_write_timed(uint32_t offset, uint32_t value, uint8_t strobe, bool random_timing) {
   aw_addr_ = offset;
   w_data_ = value;
   w_strb_ = strobe;
-  uint32_t aw_delay = random(0, 2);
-  uint32_t w_delay = random(0, 2);
+  uint32_t aw_delay = random_timing ? random(0, 2) : 0;
+  uint32_t w_delay = random_timing ? random(0, 2) : 0;
   bool aw_done = false;
   bool w_done = false;
   for (uint64_t n = 0;; n++) {
     aw_valid_ = !aw_done && n >= aw_delay;
     w_valid_ = !w_done && n >= w_delay;
-    b_ready_ = random(0, 3) != 0;
-    bool both_before = aw_done && w_done;
-    tick();
-    if (aw_fire_) aw_done = true;
-    if (w_fire_) w_done = true;
-    if (b_fire_) {
-      check(both_before, "AXI4-Lite BVALID before both AW and W were accepted");
-      break;
-    }
-    if (n > kAxilTimeout) fatal("AXI4-Lite write to " + hex(offset) + " did not complete");
-  }
-  aw_valid_ = w_valid_ = b_ready_ = false;
-  return b_resp_;
-}
-
-uint8_t Tb::axil_write_fixed(uint32_t offset, uint32_t value) {
-  aw_addr_ = offset;
-  w_data_ = value;
-  w_strb_ = 0xF;
-  bool aw_done = false;
-  bool w_done = false;
-  for (uint64_t n = 0;; n++) {
-    aw_valid_ = !aw_done;
-    w_valid_ = !w_done;
-    b_ready_ = true;
+    b_ready_ = !random_timing || random(0, 3) != 0;
     bool both_before = aw_done && w_done;
     tick();
     if (aw_fire_) aw_done = true;

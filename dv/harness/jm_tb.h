@@ -92,6 +92,7 @@ class Tb {
   }
 
  private:
+  uint8_t axil_write_timed(uint32_t offset, uint32_t value, uint8_t strobe, bool random_timing);
   void sample_master(AxiMasterOut& out);
   void drive_master(const AxiMasterIn& in);
   void check_reset_outputs();
