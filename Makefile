@@ -163,10 +163,9 @@ lint-verilator-large-top: tools $(LINT_SHELL_DIR)/jm_mxu.f
 
 ELAB_READ := read_slang -f syn/macros.f -f $(RTL_F)
 
-# read_slang hands Yosys one flat module, so the flatten, clean-up and second check of
-# syn/elab_flat.ys would repeat the first check on the same netlist, about a third of the CPU time.
-# The checks run once, and the assertion fails the target if anything beside the black boxes was
-# left as a module of its own.
+# read_slang hands Yosys one flat module, so the checks run once on it, with no flatten or second
+# check, and the assertion fails the target if anything beside the black boxes was left as a
+# module of its own.
 ELAB_CHECK := script syn/elab_check.ys; select -assert-mod-count 1 *
 
 elab: tools .WAIT elab-large elab-small

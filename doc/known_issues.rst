@@ -1184,8 +1184,7 @@ took 289, 377, 376 and 383, and ``make test-seq`` took 402 CPU seconds
 on both builds. The PE array testbench stays at -O1, because its small build
 and seeds took 237 user CPU seconds at -O0, more than the 215 of the
 whole of ``make test-array`` at -O1. The elaboration
-checks the flat netlist once, where the script of ``syn/elab_flat.ys``
-flattened a design that read_slang had already flattened and ran the
+checks the flat netlist once, where the earlier script flattened a design that read_slang had already flattened and ran the
 clean-up and the check a second time. The large top spent its last
 minutes in that second check before it was stopped.
 

@@ -1,4 +1,0 @@
-script syn/elab_check.ys
-flatten
-opt_clean
-check -assert
