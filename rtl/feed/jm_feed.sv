@@ -95,6 +95,7 @@ module jm_feed
   logic                                                 act_rd_done;
   logic                                                 scale_rd_done;
   logic                                                 wt_wr_done;
+  logic                                                 wt_loaded_q;
   logic                                                 launch_done;
   logic                                                 tpose_valid;
   logic                                                 tpose_done;
@@ -603,7 +604,21 @@ module jm_feed
   );
 
   assign feed_regs_row_launch = launch_row.ctrl.valid;
-  assign feed_seq_wt_loaded = wt_wr_done;
+  // The load event leaves the feeder from a flop: its combinational form came from the weight
+  // write pointer through the pass table and reached the sequencer's release counters past the
+  // clock period. Releasing B one cycle later is safe; an abort drops an event in flight, as the
+  // sequencer clears its counters on the same abort.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wt_loaded_q <= 1'b0;
+    end else if (cmd_eng_abort) begin
+      wt_loaded_q <= 1'b0;
+    end else begin
+      wt_loaded_q <= wt_wr_done;
+    end
+  end
+
+  assign feed_seq_wt_loaded = wt_loaded_q;
 
   assign feed_seq_idle = (launch_ptr_q == wr_ptr_q) && wt_rd_idle && act_rd_idle && scale_rd_idle;
 
