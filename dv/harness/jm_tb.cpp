@@ -301,9 +301,8 @@ uint32_t Tb::axil_read(uint32_t offset, uint8_t* resp) {
 void Tb::write_reg(uint32_t offset, uint32_t value, uint8_t strobe) {
   uint8_t resp = axil_write(offset, value, strobe);
   uint8_t expected = model.reg_write(offset, value, strobe);
-  if (expected != 0xFF)
-    check(resp == expected, "write " + hex(value) + " to " + hex(offset) + " answered BRESP " +
-                                std::to_string(resp) + ", expected " + std::to_string(expected));
+  check(resp == expected, "write " + hex(value) + " to " + hex(offset) + " answered BRESP " +
+                              std::to_string(resp) + ", expected " + std::to_string(expected));
 }
 
 uint32_t Tb::read_reg(uint32_t offset) {

@@ -400,8 +400,8 @@ uint8_t Model::reg_write(uint32_t offset, uint32_t value, uint8_t strobe) {
     sem = merge(sem, value, strobe);
     return kOkay;
   }
-  // read-only register: the response is not specified
-  return 0xFF;
+  // read-only register: ignored, OKAY
+  return kOkay;
 }
 
 bool Model::error_hit(uint64_t addr, uint64_t bytes, uint8_t id, uint8_t* resp) const {

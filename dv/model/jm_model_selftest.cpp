@@ -148,6 +148,12 @@ void error_check() {
   model.reg_write(jm::reg::kCtrl, 0);
   expect(model.reg_write(jm::reg::kRingSize, 17) == jm::kSlverr, "ring size 17 accepted");
   expect(model.reg_write(jm::reg::kRingSize, 16) == jm::kOkay, "ring size 16 refused");
+  for (uint32_t offset : {jm::reg::kId, jm::reg::kStatus, jm::reg::kRetired, jm::reg::kErrCause,
+                          jm::reg::kCyclesLo, jm::reg::kActiveHi}) {
+    uint32_t before = model.reg_read(offset);
+    expect(model.reg_write(offset, ~before) == jm::kOkay, "write to a read-only register not OKAY");
+    expect(model.reg_read(offset) == before, "write to a read-only register changed it");
+  }
 }
 
 struct Matrix {

@@ -70,10 +70,10 @@ JM_TEST(reg_access) {
   tb.write_reg(reg::kRingHead, 0x5);
   expect_reg(tb, reg::kRingHead, 0x5);
 
-  // read-only registers keep their values, the write response is not specified
+  // read-only registers keep their values and answer OKAY
   for (uint32_t offset : kReadOnly) {
     uint32_t before = tb.read_reg(offset);
-    tb.axil_write(offset, ~before);
+    tb.write_reg(offset, ~before);
     if (offset == reg::kCyclesLo || offset == reg::kCyclesHi) continue;
     expect_reg(tb, offset, before);
   }
