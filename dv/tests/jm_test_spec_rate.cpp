@@ -257,4 +257,55 @@ JM_TEST(cmd_rate_records) {
   tb.compare_with_model();
 }
 
+// Fences with nothing outstanding retire as fast as fetch allows, like satisfied waits: one per
+// cycle on the large build and one per four cycles on the small build, between the first and
+// the last record W beat of 255 fences. Memory answers in the cycle after each request.
+JM_TEST(cmd_rate_fences) {
+  const uint32_t kCommands = 255;
+  steady_memory(tb, 0);
+  start_engine(tb, 8);
+
+  std::vector<Cmd> cmds;
+  for (uint32_t i = 0; i < kCommands; i++) cmds.push_back(cmd_fence(uint16_t(i)));
+  for (auto& traffic : tb.axi.write_traffic) traffic = IdWriteTraffic{};
+  tb.axi.log_transfers = true;
+  tb.axi.transfers.clear();
+  tb.submit(cmds);
+  tb.wait_idle(budget(kCommands));
+  tb.axi.log_transfers = false;
+
+  // record B responses to the next record AW, to show whether a fence waits for the one before
+  uint64_t gaps = 0;
+  uint64_t gap_cycles = 0;
+  bool b_seen = false;
+  uint64_t last_b = 0;
+  for (const Transfer& transfer : tb.axi.transfers) {
+    if (transfer.id != kIdRecord) continue;
+    if (transfer.kind == Transfer::kB) {
+      b_seen = true;
+      last_b = transfer.cycle;
+    } else if (transfer.kind == Transfer::kAw && b_seen) {
+      gaps++;
+      gap_cycles += transfer.cycle - last_b;
+    }
+  }
+
+  const IdWriteTraffic& records = tb.axi.write_traffic[kIdRecord];
+  double per_command =
+      records.beats > 1 ? double(records.last_w - records.first_w) / double(records.beats - 1) : 0.0;
+  double allowed = tb.cfg.build == 0 ? 1.0 : 4.0;
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "RATE fences: %.2f cycles per command from the first to the last record, %.0f "
+                "specified, %.2f cycles from a record's B to the next record's AW",
+                per_command, allowed, gaps ? double(gap_cycles) / double(gaps) : 0.0);
+  tb.note(text);
+  tb.check(records.beats == kCommands, "record writes " + std::to_string(records.beats) +
+                                           ", expected " + std::to_string(kCommands));
+  tb.check(per_command > 0.0 && per_command <= allowed / 0.95,
+           "fences at " + ratio(per_command) + " cycles per command, pass figure " +
+               ratio(allowed / 0.95));
+  tb.compare_with_model();
+}
+
 }  // namespace jm
