@@ -236,9 +236,10 @@ Limits of what is built
 Failing tests
 -------------
 
-The test below fails on the large build and is listed in
-``dv/tests/known_failures.txt``, so ``make test-top-large`` reports it as
-a known failure. No test of ``top_small.list`` is listed.
+The tests below fail and are listed in ``dv/tests/known_failures.txt``
+with their build, so ``make test-top`` and ``make test-top-large`` report
+them as known failures. ``cmd_rate_fences`` is the only test of
+``top_small.list`` that is listed.
 ``order_vector_reload``, which failed on commit 6ed2abe because a second
 matmul took the vector lines that the drain of the first had read,
 passes since the drain reuses vector lines only within one matmul
@@ -262,6 +263,25 @@ passes since the drain reuses vector lines only within one matmul
        beside a matmul. The feeder is served ahead of the DMA in every
        bank, and the large build's feeder reads more banks per cycle, so
        the DMA waits. The small build passes the same test.
+   * - ``cmd_rate_fences`` (small build, seed 1476, commit 6372ddd)
+     - A ring of 256 slots at 0x10000000 holding 255 fences (tags 0 to
+       254), completion records at 0x20000000, a memory that takes every
+       request at once and answers in the next cycle.
+     - The rate table of the specification gives one command per four
+       cycles on the small build (one per cycle on the large build) for
+       commands without a scratchpad range or memory access, naming a
+       fence with nothing outstanding. The record W beats came 7.00
+       cycles apart (the check fails at cycle 1,863 against a pass figure
+       of 4.21), and each record AW came 5 cycles after the B response of
+       the record before. Every fence is issued only after the fence
+       before it has retired, which needs its record's response. The
+       test reads the figure as a sustained rate for a ring of fences.
+       If "nothing outstanding" is meant to exclude a fence behind any
+       unretired command, the test is wrong and the specification gives
+       no sustained figure that a fence can reach. Either the design or
+       the wording of the rate table must change. The large build was
+       not run, and by the same round trip it cannot reach one fence per
+       cycle.
 
 Specification points decided by the model
 -----------------------------------------
@@ -956,19 +976,36 @@ Verification
        sum or the written value. A same-cycle write that loses the add
        looks like a write one cycle after it and is not caught.
    * - Specified behaviour without a top-level test
-     - A reading of the test plan against ``doc/interface.rst`` found no
-       test for a post-process that writes over its own source (the same
-       address and stride, an output no wider than the input), for loads
-       whose memory rows overlap (``mem_stride1`` below ``row_bytes`` or
-       zero) and stores whose scratchpad rows overlap, and for the
-       specified rates of a post-process with normalize, with a row
-       maximum or row sum, and of completion records. The reading was
-       not exhaustive.
-   * - Response to a write of a read-only register in the model
-     - The specification answers OKAY, and ``ctl_reg_responses`` checks
-       that at the ports. The model's ``reg_write`` returns its code for
-       an unspecified response there, and ``reg_access`` does not check
-       the response.
+     - A reading of the test plan against ``doc/interface.rst`` found
+       the cases that ``pp_in_place``, ``dma_overlap_rows``,
+       ``pp_rate_normalize``, ``pp_rate_reduce``, ``cmd_rate_records`` and
+       ``cmd_rate_fences`` now run. The reading was not exhaustive.
+   * - New tests on the large build
+     - ``pp_in_place``, ``dma_overlap_rows``, ``pp_rate_normalize``,
+       ``pp_rate_reduce``, ``cmd_rate_records`` and ``cmd_rate_fences``
+       are in ``top_large.list`` but have not run on the large build. The
+       large build's figure for a row reduction over rows of eight beats
+       (10 cycles per row, one idle cycle after every fourth beat) has
+       not been measured.
+   * - Margins of the row rate tests
+     - ``pp_rate_normalize`` and ``pp_rate_reduce`` pass at 0.95 of the
+       specified rate, so normalize passes with up to 1.47 extra cycles
+       per row of eight beats, and a reduction on the small build with
+       up to 0.42 idle cycles per row. Only rows of eight beats, FP32 in
+       and out, are measured.
+   * - Rate of completion records
+     - ``cmd_rate_records`` sees one record per cycle only within groups
+       of eight records that fall due together, as many as the
+       retirement queue holds. On the small build a ring of short
+       commands is fetched at one per four cycles, so records cannot fall
+       due at one per cycle over a long ring there. The test times the
+       record AW handshakes, not the W beats.
+   * - Order of DMA commands with overlapping rows
+     - ``dma_overlap_rows`` checks by results that a store with
+       overlapping scratchpad rows reads the bytes of the load before it
+       and not those of the load behind it. The testbench does not see
+       whether the DMA offered the younger load while the store was still
+       reading.
    * - ERR registers after an abort during an error drain
      - The specification sets them at the halt, and the abort prevents the
        halt. ``ctl_abort_halt_drain`` accepts ERR_CAUSE 0 or the cause of
