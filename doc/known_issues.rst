@@ -1003,9 +1003,9 @@ Verification
    * - Order of DMA commands with overlapping rows
      - ``dma_overlap_rows`` checks by results that a store with
        overlapping scratchpad rows reads the bytes of the load before it
-       and not those of the load behind it. The testbench does not see
-       whether the DMA offered the younger load while the store was still
-       reading.
+       and not those of the load behind it, also with a slow write path
+       that holds the store. The testbench does not see whether the DMA
+       offered the younger load while the store was still reading.
    * - ERR registers after an abort during an error drain
      - The specification sets them at the halt, and the abort prevents the
        halt. ``ctl_abort_halt_drain`` accepts ERR_CAUSE 0 or the cause of
