@@ -171,13 +171,11 @@ The state of every test is in ``dv/tests/README.rst`` and
        reduced sizes. make synth is hierarchical. The PE, reduction
        column, accumulator slice, feeder buffers and post-processor are
        synthesized once and read by the tops as timing models.
-     - ``make synth``, large top at 3c2caa6 (17,689,032 cells with its
-       blocks as timing models, worst slack -0.0005 ns on the DMA
-       completion into the command processor's stop point, whose cause
-       89bdeb4 removes) and small top at 3c2caa6 (2,646,538 cells,
-       -0.012 ns on the feeder's weight-loaded event into the
-       sequencer, not fixed yet). Every block and
-       unit has a figure of 3c2caa6, the command processor of 89bdeb4
+     - ``make synth``, both tops at 36187e2 with their blocks as timing
+       models: large top 17,691,047 cells, 0.246 ns, small top 2,645,572
+       cells, 0.250 ns, both on the command processor's status path.
+       Every block and unit has a figure of its own (3c2caa6, or 89bdeb4
+       and 36187e2 for the units changed since), read by those tops
        (``doc/known_issues.rst``, Timing).
        ``make pnr``, PE and CORDIC stage routed at both corners, the
        other units without a result (``doc/known_issues.rst``, Layout)
@@ -196,10 +194,12 @@ The state of every test is in ``dv/tests/README.rst`` and
        2.35 ns.
      - One iteration per stage, or two only in the radix-4 redundant form.
      - ``jm_sfu_stage`` holds one iteration (one 48-bit addition per
-       coordinate). ``make synth`` at 3c2caa6 times the stage alone
+       coordinate). ``make synth`` times the stage alone
        (``cordic_stage``, 0.343 ns slack) and all 73 stages inside
        ``sfu_lane`` (0.574 ns), the lane model inside ``vpu_large``
-       (0.200 ns) and ``vpu_small``, and those inside the large top.
+       (0.200 ns) and ``vpu_small`` (0.334 ns), all of the RTL of
+       3c2caa6, which is unchanged at 36187e2, where both tops read them
+       and meet (0.246 ns large, 0.250 ns small).
    * - DR-14
      - high
      - A long matmul (command 0) and an independent load (command 1) run

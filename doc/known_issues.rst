@@ -487,66 +487,51 @@ Results).
      - 221,503
      - 30,168
    * - Feeder, large (``jm_feed``), buffers as timing models, alone
-     - 3c2caa6
-     - 0.235 ns
+     - 36187e2
+     - 0.241 ns
      - ``wt_wr_ptr_q`` to ``u_wt_reader.credit_q``
-     - 1,181,317
-     - 172,022
+     - 1,180,311
+     - 171,931
    * - Feeder, small, buffers as timing models, alone
-     - 3c2caa6
-     - 0.157 ns
+     - 36187e2
+     - 0.240 ns
      - ``wt_wr_ptr_q`` to ``u_wt_reader.credit_q``
-     - 278,763
-     - 39,431
+     - 276,705
+     - 39,248
    * - Large top, blocks as timing models
-     - 3c2caa6
-     - -0.0005 ns (missed)
-     - ``u_dma.g_queue[0].u_order_fifo.rd_ptr_q`` to ``u_cmd.u_control.stop_id_q``
-     - 17,689,032
-     - 2,759,562
+     - 36187e2
+     - 0.246 ns
+     - ``u_cmd.u_decode.read_q`` to ``u_cmd.u_control.cmd_regs_status``
+     - 17,691,047
+     - 2,759,754
    * - Small top, blocks as timing models
-     - 3c2caa6
-     - -0.012 ns (missed)
-     - ``u_feed.wt_wr_ptr_q`` to ``u_seq.u_release.passes_loaded_q``
-     - 2,646,538
-     - 456,298
+     - 36187e2
+     - 0.250 ns
+     - ``u_cmd.u_decode.read_q`` to ``u_cmd.u_control.cmd_regs_status``
+     - 2,645,572
+     - 456,231
 
-The large top misses 2.08 ns by 0.5 ps. Its worst path starts at the
-read pointer of the DMA's order FIFO for the command queue
-(``u_dma.g_queue[0].u_order_fifo.rd_ptr_q``) and ends at the stop point
-of the command processor (``u_cmd.u_control.stop_id_q``). The DMA's
-completion port is combinational from the order FIFO and the held
-completions, and it reaches the port after 0.68 ns, later than the
-0.52 ns of the port budget. In ``jm_cmd_control`` the failing completion
-then passes a chain of age comparisons. The loop over the three engines
-compares each failing completion with the winner of the engines before
-it, and the winner is compared once more with the held stop point, so
-the DMA's id goes through three subtractions and comparisons in series
-(about 1.37 ns). Commit 89bdeb4 removes that chain. The stop point now
-compares the age of every failing candidate and of the held stop point
-with every other one in parallel and takes the oldest. Ages are 3 bits,
-and equal ages mean the same id, so the order of the old loop made no
-difference and the stop point is the same. The command processor alone
-at 89bdeb4 has 1.016 ns of slack from ``dma_cmd_done`` to ``stop_id_q``
-(small build, 0.080 ns at 161bab4), and its worst path is now the ring
-tail into the fetch pointer (0.052 ns). ``make test-ctrl`` (both builds,
-seeds 1, 29 and 4711), ``make formal-cmd`` and ``make lint-small`` pass
-at 89bdeb4. Neither top has been timed with 89bdeb4. In the small top of
-3c2caa6 the same path meets with 0.047 ns.
+Both tops meet 2.08 ns at 36187e2. At 3c2caa6 each missed by a few
+picoseconds, and both paths were fixed at their cause. In the large top
+(-0.5 ps) the DMA's completion port, combinational from its order FIFO
+and later than the 0.52 ns port budget, passed three age comparisons in
+series on its way to the command processor's stop point. Commit 89bdeb4
+compares the ages of every failing candidate and of the held stop point
+in parallel, which gives the same stop point. In the small top (-12 ps)
+the feeder's weight-loaded event left the weight-line write pointer
+through about 0.7 ns of logic and entered the sequencer's 24-bit release
+counter as the carry of a ripple. Commit 36187e2 registers the event in
+the feeder, which releases B one cycle later. An abort clears the
+registered event, as it clears the sequencer's counter. ``make
+test-feed`` (both builds) and 13 top-level tests of the small build on
+releases, aborts and rates passed at 36187e2.
 
-The small top misses 2.08 ns by 12 ps. Its worst path starts at the
-weight-line write pointer of the feeder (``u_feed.wt_wr_ptr_q``), which
-drives the weight-loaded event (``feed_seq_wt_loaded``) through a chain
-of seven buffers and about 0.7 ns of logic, and the event reaches the
-port after 1.21 ns. The sequencer's release counter
-(``u_seq.u_release.passes_loaded_q``, 24 bits) adds the event to its
-count, and the mapping takes the event in as the carry into a ripple of
-OR cells, which adds 0.85 ns. The large top has the same path with
-0.225 ns. The fix belongs at the feeder's port, which is later than the
-0.52 ns of the port budget, and is not made yet. Either the feeder
-registers the event, which delays the release of B by one cycle, or
-the sequencer counts from a registered copy of it. No RTL change was
-made for this path.
+At 36187e2 the worst path of both tops lies inside the command
+processor, from the decode stage's read flag to the status word that it
+gives the registers. The rows of blocks and of units timed alone keep
+the commit of their last run, because ``git diff 3c2caa6 36187e2 --
+rtl`` changes only ``jm_cmd_control.sv`` (timed alone at 89bdeb4) and
+``jm_feed.sv``, so their netlists were reused for the tops.
 
 The tops read the feeder's transpose and column buffers, the
 post-processor, the PE, the reduction column and the accumulator slice
@@ -554,9 +539,10 @@ as timing models, each synthesized once. The buffers are mapped with
 the flow's area script (``syn/README.rst``, Blocks), so their figures
 are those of a single ABC mapping pass. The large transpose is 663,704
 cells and the large column buffer 366,582, which is why a top that
-mapped them inside the feeder ran for hours. The large top's Yosys run
-now takes 1 h 42 min and 2.8 GB on the loaded machine, and its OpenSTA
-run 4 minutes and 4.0 GB.
+mapped them inside the feeder ran for hours. At 36187e2 the large top's Yosys
+run took 29 minutes and 2.9 GB beside other work, and its OpenSTA run 2
+minutes and 4.0 GB. The small top took 16 minutes and 1.3 GB, and 41 s
+and 2.0 GB.
 
 The sequencer's worst path alone ends at its DMA descriptor output,
 combinational from the held plan and the tile height through the row
