@@ -20,8 +20,10 @@ run_test() {
   local log=$folder/logs/$test.log
   mkdir -p "$folder/logs" "$folder/results" "$folder/coverage" "$dumps"
 
-  timeout "$limit" "$folder/jm_top_tb" --test "$test" --seed "$seed" --out "$dumps" \
-    --coverage "$folder/coverage/$test.dat" "$@" > "$log" 2>&1
+  # the run's CPU time goes to the end of its log, where the summary adds it up
+  local TIMEFORMAT="cpu $test %R s wall %U s user %S s system"
+  { time timeout "$limit" "$folder/jm_top_tb" --test "$test" --seed "$seed" --out "$dumps" \
+    --coverage "$folder/coverage/$test.dat" "$@" > "$log" 2>&1; } 2>> "$log"
   local code=$?
   local line
   line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
@@ -75,6 +77,13 @@ summary() {
     python_check dv/py/cvt_check.py "$dumps"
   fi
 
+  # the five longest runs of the list by CPU time, and the total
+  local times=$folder/times.txt
+  awk '$1 !~ /^#/ && NF { print $1 }' "$list" | while read -r test; do
+    grep -h '^cpu ' "$folder/logs/$test.log" 2>/dev/null | tail -n 1
+  done | awk '{ print $2, $6 + $9 }' | sort -k2,2nr > "$times"
+  head -n 5 "$times" | awk '{ printf "top %s: %.0f CPU s\n", $1, $2 }'
+  awk -v build="$build" '{ cpu += $2 } END { printf "top %s: %d runs took %.0f CPU s\n", build, NR, cpu }' "$times"
   echo "top $build: $(grep -c '^PASS' "$results") passed, $(grep -c '^FAIL' "$results") failed, $(grep -c '^KNOWN' "$results") known failures"
   exit $failed
 }
