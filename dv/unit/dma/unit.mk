@@ -15,7 +15,7 @@ dma_define_small := -CFLAGS -DJM_BUILD_SMALL
 
 $(BUILD_DIR)/unit-dma-%/Vtb_dma: $(DMA_UNIT_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(VERILATOR_ONE_FILE) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_dma -GBUILD=$(build_value_$*) $(dma_define_$*) \
 	  -Mdir $(@D) -o Vtb_dma $(DMA_UNIT_SOURCES) $(DMA_UNIT_DIR)/tb_dma.cpp > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }

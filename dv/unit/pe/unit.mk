@@ -14,7 +14,7 @@ test-pe: test-pe-large test-pe-small
 test-pe-large test-pe-small: test-pe-%:
 	@mkdir -p $(BUILD_DIR)/unit-pe-$*
 	@echo "test-pe $*: build"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary -Wno-fatal --top-module tb_pe \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_ONE_FILE) --binary -Wno-fatal --top-module tb_pe \
 	  -GBUILD=$(build_value_$*) --Mdir $(BUILD_DIR)/unit-pe-$* -o Vtb_pe $(PE_SRC) \
 	  > $(BUILD_DIR)/unit-pe-$*/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD_DIR)/unit-pe-$*/build.log; exit 1; }

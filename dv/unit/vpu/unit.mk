@@ -32,7 +32,7 @@ $(BUILD_DIR)/unit-vpu-reduce-large/Vtb_reduce $(BUILD_DIR)/unit-vpu-reduce-small
 		$(BUILD_DIR)/unit-vpu-reduce-%/Vtb_reduce: $(VPU_REDUCE_SOURCES)
 	@mkdir -p $(@D)
 	@echo "test-vpu reduction $*: build"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --top-module tb_reduce \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_ONE_FILE) --binary --timing -Wno-fatal --top-module tb_reduce \
 	  -GLANES=$(vpu_lanes_$*) -Mdir $(@D) -o Vtb_reduce $(VPU_REDUCE_SOURCES) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
