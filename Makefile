@@ -49,9 +49,9 @@ VERILATOR_WARN := -Wall
 VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique \
 	-CFLAGS -std=c++17 --output-split 20000 $(VERILATOR_OPT_FLAGS)
 
-# A testbench of a few MB of C++ is compiled as one file. The precompiled headers and the split
-# files cost more than that one compile (make test-pe-small: 17.5 CPU seconds to build, against
-# 27.6 split, ccache off, commit 36187e2).
+# The testbenches of up to about 12 MB of C++ are compiled as one file. The precompiled headers
+# and the split files cost more than that one compile (make test-pe-small took 17.5 CPU seconds
+# to build against 27.6 split, ccache off, on the RTL of commit 36187e2).
 VERILATOR_ONE_FILE := -MAKEFLAGS VM_PARALLEL_BUILDS=0
 
 # Verilator's makefiles compile through ccache when it is installed. The mutant copies and the

@@ -43,7 +43,7 @@ $(BUILD_DIR)/unit-spad-large/obj/Vtb $(BUILD_DIR)/unit-spad-small/obj/Vtb: \
 		$(BUILD_DIR)/unit-spad-%/obj/Vtb: $(SPAD_UNIT_DEPS)
 	@mkdir -p $(@D)
 	@echo "spad $*: build"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --cc --exe --build --prefix Vtb $(SPAD_UNIT_WAIVERS) \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_ONE_FILE) --cc --exe --build --prefix Vtb $(SPAD_UNIT_WAIVERS) \
 	  --top-module tb_spad -GBUILD=$(build_value_$*) -Mdir $(@D) -o Vtb \
 	  $(SPAD_UNIT_FILES) > $(@D)/../build.log 2>&1 || { cat $(@D)/../build.log; exit 1; }
 

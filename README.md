@@ -126,12 +126,17 @@ Verilator inlines a unit's modules into one class whose header changes
 with most mutations. The control testbench is compiled at -O0, because
 its build costs far more than its runs. The sequencer testbench stays at
 -O1, because its mutant copies run long at -O0 (times in
-`doc/known_issues.rst`, CI time). The PE, DMA and reduction testbenches, a
-few MB of C++ each, are compiled as one file without precompiled headers,
+`doc/known_issues.rst`, CI time). The PE, DMA, scratchpad and reduction
+testbenches, 2 to 12 MB of C++ each, are compiled as one file without
+precompiled headers,
 because the precompiled headers and the split files cost more than the
 one compile. The small PE build took 17.5 CPU seconds against 27.6 split
-(`make test-pe-small`, ccache off), and the two DMA builds 11.0 and 12.1
-against 26.5 and 30.6 (`make test-dma`), on the RTL of commit 36187e2. Each testbench is built once per run. Every top-level test is its
+(`make test-pe-small`, ccache off), the two DMA builds 11.0 and 12.1
+against 26.5 and 30.6 (`make test-dma`), and the scratchpad builds 34.6
+and 58.1 against 44.8 and 72.7 (`make test-spad-small` and `make
+test-spad-large`, ccache off), on the RTL of commit 36187e2. The
+special-function testbench (7 MB on the small build) took as long either
+way, so it stays split. Each testbench is built once per run. Every top-level test is its
 own make target, and `make test-top` fails on a failed or missing result.
 Each test's log ends with the CPU time of its run, and the summary of
 `make test-top` prints the five longest runs and the total.
