@@ -15,6 +15,8 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 COPIED = ["Makefile", "rtl", "dv", "syn", "sw"]
+CACHE = Path("build/mutants/ccache")
+CACHE_SIZE = "2G"
 
 
 def matching(lines, row):
@@ -49,10 +51,18 @@ def stop(group):
 
 def run(tree, target, timeout, log):
     """Run the target in the copy and return its result with the wall and CPU seconds it took."""
+    # One failing seed kills the mutant, so the target stops there. The copies share a compiler
+    # cache of their own, bounded in size, because the objects of a mutated model are never
+    # used again. Paths below the copy are hashed as relative paths, so the runtime and the
+    # testbenches that do not hold the mutated line are compiled once for all copies.
+    environment = dict(os.environ, CCACHE_DIR=str(CACHE.resolve()), CCACHE_MAXSIZE=CACHE_SIZE,
+                       CCACHE_BASEDIR=str(tree.resolve()))
     start = time.monotonic()
     with log.open("w") as handle:
-        process = subprocess.Popen(["make", "-C", str(tree), "BUILDS=small", "COVERAGE=off", target],
-                                   stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(["make", "-C", str(tree), "BUILDS=small", "COVERAGE=off", "FAIL_FAST=1",
+                                    target],
+                                   stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=environment)
         # the whole group is stopped, so no compile or simulation of the copy runs on
         timer = threading.Timer(timeout, stop, (process.pid,))
         timer.start()
@@ -108,7 +118,20 @@ def mutant(row, timeout):
             shutil.copy2(source, tree / name)
     if not apply(tree, row):
         return row, "line gone", (0.0, 0.0)
-    return (row, *run(tree, row["test"], timeout, tree / "mutant.log"))
+    try:
+        return (row, *run(tree, row["test"], timeout, tree / "mutant.log"))
+    finally:
+        clean(tree / "build")
+
+
+def clean(build):
+    """Delete the build output of a copy and keep its logs."""
+    for path in sorted(build.rglob("*"), reverse=True):
+        if path.is_symlink() or path.is_file():
+            if path.suffix != ".log":
+                path.unlink()
+        elif path.is_dir() and not any(path.iterdir()):
+            path.rmdir()
 
 
 def reasons(name):
