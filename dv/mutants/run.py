@@ -197,15 +197,28 @@ def main():
     total_cpu = 0.0
     slots = JobSlots()
 
+    # The first row of each target starts first, and the other rows of the target wait until it
+    # has ended. Their copies then find the objects of every unchanged part of the testbench in
+    # the cache, where rows of one target started side by side would each compile all of them.
+    first = {}
+    for row in rows:
+        first.setdefault(row["test"], row["id"])
+    done = {row["id"]: threading.Event() for row in rows}
+    order = sorted(rows, key=lambda row: row["id"] != first[row["test"]])
+
     def one(row):
+        if row["id"] != first[row["test"]]:
+            done[first[row["test"]]].wait()
         token = slots.take()
         try:
             return mutant(row, args.timeout)
         finally:
             slots.give(token)
+            done[row["id"]].set()
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, result, (wall, cpu) in pool.map(one, rows):
+        futures = {row["id"]: pool.submit(one, row) for row in order}
+        for row, result, (wall, cpu) in (futures[row["id"]].result() for row in rows):
             total_cpu += cpu
             if result == "killed":
                 killed += 1
