@@ -18,6 +18,11 @@ COPIED = ["Makefile", "rtl", "dv", "syn", "sw"]
 CACHE = Path("build/mutants/ccache")
 CACHE_SIZE = "2G"
 
+# The control testbench is built at -O0 for make test. Most of a copy's build comes from the
+# cache, and a mutant that hangs runs to the watchdog at 400,000 cycles, which is about eight
+# times faster at -O1.
+TARGET_VARIABLES = {"test-ctrl": ["CTRL_OPT_FLAGS="]}
+
 
 def matching(lines, row):
     return [number for number, line in enumerate(lines) if line.strip() == row["old"]]
@@ -60,7 +65,7 @@ def run(tree, target, timeout, log):
     start = time.monotonic()
     with log.open("w") as handle:
         process = subprocess.Popen(["make", "-C", str(tree), "BUILDS=small", "COVERAGE=off", "FAIL_FAST=1",
-                                    target],
+                                    *TARGET_VARIABLES.get(target, []), target],
                                    stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
                                    env=environment)
         # the whole group is stopped, so no compile or simulation of the copy runs on
