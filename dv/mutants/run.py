@@ -57,9 +57,9 @@ def stop(group):
 def run(tree, target, timeout, log):
     """Run the target in the copy and return its result with the wall and CPU seconds it took."""
     # One failing seed kills the mutant, so the target stops there. The copies share a compiler
-    # cache of their own, bounded in size, because the objects of a mutated model are never
-    # used again. Paths below the copy are hashed as relative paths, so the runtime and the
-    # testbenches that do not hold the mutated line are compiled once for all copies.
+    # cache of their own, bounded in size, because the objects of the mutated files are never
+    # used again. Paths below the copy are hashed as relative paths, so every file that the
+    # mutant leaves unchanged is compiled once for all copies of the target.
     environment = dict(os.environ, CCACHE_DIR=str(CACHE.resolve()), CCACHE_MAXSIZE=CACHE_SIZE,
                        CCACHE_BASEDIR=str(tree.resolve()))
     start = time.monotonic()
