@@ -20,8 +20,10 @@ CACHE_SIZE = "2G"
 
 # The control testbench is built at -O0 for make test. Most of a copy's build comes from the
 # cache, and a mutant that hangs runs to the watchdog at 400,000 cycles, which is about eight
-# times faster at -O1.
-TARGET_VARIABLES = {"test-ctrl": ["CTRL_OPT_FLAGS="]}
+# times faster at -O1. In the array the dataflow optimization numbers its temporaries across
+# the whole model, so one changed line changed nearly every file, and without it a copy finds
+# most of its objects in the cache.
+TARGET_VARIABLES = {"test-ctrl": ["CTRL_OPT_FLAGS="], "test-array": ["ARRAY_VFLAGS_small=-fno-dfg"]}
 
 
 def matching(lines, row):
