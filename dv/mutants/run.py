@@ -15,6 +15,15 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 COPIED = ["Makefile", "rtl", "dv", "syn", "sw"]
+CACHE = Path("build/mutants/ccache")
+CACHE_SIZE = "2G"
+
+# The control testbench is built at -O0 for make test. Most of a copy's build comes from the
+# cache, and a mutant that hangs runs to the watchdog at 400,000 cycles, which is about eight
+# times faster at -O1. In the array the dataflow optimization numbers its temporaries across
+# the whole model, so one changed line changed nearly every file, and without it a copy finds
+# most of its objects in the cache.
+TARGET_VARIABLES = {"test-ctrl": ["CTRL_OPT_FLAGS="], "test-array": ["ARRAY_VFLAGS_small=-fno-dfg"]}
 
 
 def matching(lines, row):
@@ -49,10 +58,18 @@ def stop(group):
 
 def run(tree, target, timeout, log):
     """Run the target in the copy and return its result with the wall and CPU seconds it took."""
+    # One failing seed kills the mutant, so the target stops there. The copies share a compiler
+    # cache of their own, bounded in size, because the objects of the mutated files are never
+    # used again. Paths below the copy are hashed as relative paths, so every file that the
+    # mutant leaves unchanged is compiled once for all copies of the target.
+    environment = dict(os.environ, CCACHE_DIR=str(CACHE.resolve()), CCACHE_MAXSIZE=CACHE_SIZE,
+                       CCACHE_BASEDIR=str(tree.resolve()))
     start = time.monotonic()
     with log.open("w") as handle:
-        process = subprocess.Popen(["make", "-C", str(tree), "BUILDS=small", "COVERAGE=off", target],
-                                   stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(["make", "-C", str(tree), "BUILDS=small", "COVERAGE=off", "FAIL_FAST=1",
+                                    *TARGET_VARIABLES.get(target, []), target],
+                                   stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=environment)
         # the whole group is stopped, so no compile or simulation of the copy runs on
         timer = threading.Timer(timeout, stop, (process.pid,))
         timer.start()
@@ -108,7 +125,20 @@ def mutant(row, timeout):
             shutil.copy2(source, tree / name)
     if not apply(tree, row):
         return row, "line gone", (0.0, 0.0)
-    return (row, *run(tree, row["test"], timeout, tree / "mutant.log"))
+    try:
+        return (row, *run(tree, row["test"], timeout, tree / "mutant.log"))
+    finally:
+        clean(tree / "build")
+
+
+def clean(build):
+    """Delete the build output of a copy and keep its logs."""
+    for path in sorted(build.rglob("*"), reverse=True):
+        if path.is_symlink() or path.is_file():
+            if path.suffix != ".log":
+                path.unlink()
+        elif path.is_dir() and not any(path.iterdir()):
+            path.rmdir()
 
 
 def reasons(name):
@@ -174,15 +204,28 @@ def main():
     total_cpu = 0.0
     slots = JobSlots()
 
+    # The first row of each target starts first, and the other rows of the target wait until it
+    # has ended. Their copies then find the objects of every unchanged part of the testbench in
+    # the cache, where rows of one target started side by side would each compile all of them.
+    first = {}
+    for row in rows:
+        first.setdefault(row["test"], row["id"])
+    done = {row["id"]: threading.Event() for row in rows}
+    order = sorted(rows, key=lambda row: row["id"] != first[row["test"]])
+
     def one(row):
+        if row["id"] != first[row["test"]]:
+            done[first[row["test"]]].wait()
         token = slots.take()
         try:
             return mutant(row, args.timeout)
         finally:
             slots.give(token)
+            done[row["id"]].set()
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, result, (wall, cpu) in pool.map(one, rows):
+        futures = {row["id"]: pool.submit(one, row) for row in order}
+        for row, result, (wall, cpu) in (futures[row["id"]].result() for row in rows):
             total_cpu += cpu
             if result == "killed":
                 killed += 1
