@@ -9,7 +9,8 @@ CTRL_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/regs/regs.f -f rtl/cm
 CTRL_DEPS := $(wildcard rtl/*.sv rtl/*/* dv/sva/* $(CTRL_TB_DIR)/*)
 
 # The testbench is compiled at -O0. Its build took 85 CPU seconds against 209 at -O1, and its
-# three seeds 60 against 8, which also suits the mutant copies that stop at the first failing seed.
+# three seeds 60 against 8. The mutant copies build it at -O1, because their compiler cache
+# holds most of its objects and a hanging mutant reaches the watchdog sooner.
 CTRL_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0
 
 .PHONY: test-ctrl test-ctrl-large test-ctrl-small
