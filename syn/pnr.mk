@@ -145,11 +145,17 @@ pnr-report:
 
 $(foreach unit,$(PNR_UNITS),$(eval pnr-$(unit): $(PNR_DIR)/$(unit).done))
 
+# the file list is expanded once here and handed to the flow. config.mk expands it
+# with a shell call at every reference, which the flow makes about 30 times for each
+# of its steps and recipe lines, and that took 8 to 10 minutes of every layout
+PNR_VERILOG_FILES = $(addprefix $(CURDIR)/,$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f))
+
 # the flow runs as a separate make, so this make's variables must not leak into it.
 # The route database is asked for first, because the flow has no rule of its own for
 # the global route SDC that the final report needs. The GDS is not written
 pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) JM_VARIANT=$(1) \
+	VERILOG_FILES="$(PNR_VERILOG_FILES)" \
 	JM_DESIGN=$(pnr_design_$(1)) JM_PARAMS="$(pnr_params_$(1))" NUM_CORES=$(PNR_CORES) \
 	POST_FINAL_REPORT_TCL=$(abspath syn/pnr_corners.tcl) $(pnr_flow_$(1)) \
 	$(PNR_RESULTS)/$(1)/5_route.odb $(PNR_LOGS)/$(1)/6_report.log $(PNR_RESULTS)/$(1)/6_final.sdc
