@@ -152,8 +152,11 @@ PNR_VERILOG_FILES = $(addprefix $(CURDIR)/,$(shell python3 syn/flist.py syn/macr
 
 # the flow runs as a separate make, so this make's variables must not leak into it.
 # The route database is asked for first, because the flow has no rule of its own for
-# the global route SDC that the final report needs. The GDS is not written
-pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+# the global route SDC that the final report needs. The GDS is not written.
+# glibc gives every router thread heap arenas of its own, which keep freed memory, so
+# the flow runs with two to hold down the detailed router's peak on a shared machine
+pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp MALLOC_ARENA_MAX=2 \
+	$(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) JM_VARIANT=$(1) \
 	VERILOG_FILES="$(PNR_VERILOG_FILES)" \
 	JM_DESIGN=$(pnr_design_$(1)) JM_PARAMS="$(pnr_params_$(1))" NUM_CORES=$(PNR_CORES) \
