@@ -221,7 +221,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run in the time available: 35,611 cells, more than an hour of flow on the shared machine |
 | `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run in the time available: 34,150 cells, more than an hour of flow on the shared machine |
 | `dma_intake` | DMA: descriptor intake (one of two) | not run |  |  |  |  |  |  | not run in the time available |
-| `dma_agen_rd` | DMA: read address generator | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_agen_rd` | DMA: read address generator | f813bef | 5,117 | 0.460 | 0.067 | 0.785 | 0.037 | 2.9 GB, 18 min | pass |
 | `dma_agen_wr` | DMA: write address generator | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_wr_pack` | DMA: write data packing | not run |  |  |  |  |  |  | not run in the time available |
