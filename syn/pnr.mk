@@ -17,7 +17,7 @@ PNR_UNITS := regs sb axi_mst axi_mst_large seq seq_large \
 	cmd_fetch cmd_decode cmd_control cmd_write cmd_retire cmd_ranges cmd_queue \
 	feed_walk feed_reader feed_pick feed_launch feed_skew feed_wt feed_tpose feed_wtcol \
 	spad pe pe_col colred_col colred_col_large acc_slice acc_slice_large \
-	vpu_intake vpu_vec vpu_src vpu_rd vpu_issue vpu_lane_in vpu_lanes_out vpu_out \
+	vpu_intake vpu_vec vpu_src vpu_rd vpu_issue vpu_lane_in vpu_lane_out vpu_reduce vpu_out \
 	sfu_reduce sfu_operands cordic_stage sfu_round
 
 # units of up to 40,000 cells, whole
@@ -115,8 +115,11 @@ pnr_params_vpu_rd := $(PNR_SMALL)
 pnr_design_vpu_issue := jm_vpu_issue
 pnr_params_vpu_issue := $(PNR_SMALL)
 pnr_design_vpu_lane_in := jm_vpu_lane_in
-pnr_design_vpu_lanes_out := jm_vpu_lanes_out
-pnr_params_vpu_lanes_out := $(PNR_SMALL)
+# the output lanes with their row reduction are 59,448 cells, so one lane and the
+# reduction are laid out apart. One output lane stands for the four
+pnr_design_vpu_lane_out := jm_vpu_lane_out
+pnr_design_vpu_reduce := jm_vpu_reduce
+pnr_params_vpu_reduce := LANES 4
 pnr_design_vpu_out := jm_vpu_out
 pnr_params_vpu_out := $(pnr_vpu_lines) SLOT_BITS 3 BEAT_DEPTH jm_vpu_pkg::BEAT_DEPTH
 
