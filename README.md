@@ -222,7 +222,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run in the time available: 34,150 cells, more than an hour of flow on the shared machine |
 | `dma_intake` | DMA: descriptor intake (one of two) | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_agen_rd` | DMA: read address generator | f813bef | 5,117 | 0.460 | 0.067 | 0.785 | 0.037 | 2.9 GB, 18 min | pass |
-| `dma_agen_wr` | DMA: write address generator | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_agen_wr` | DMA: write address generator | 4ae8796 | 4,936 | 0.413 | 0.066 | 0.830 | 0.037 | 2.5 GB, 15 min | pass |
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_wr_pack` | DMA: write data packing | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run in the time available |
@@ -254,7 +254,8 @@ minimum input delay was 0, and have not been laid out again since.
 | `vpu_rd` | post-processor: scratchpad reads | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_issue` | post-processor: issue | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run in the time available |
-| `vpu_lanes_out` | post-processor: output lanes and row reduction | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_lane_out` | post-processor: one of four output lanes | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_reduce` | post-processor: row reduction | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_out` | post-processor: output packing | not run |  |  |  |  |  |  | not run in the time available |
 | `sfu_reduce` | special-function lane: argument reduction | not run |  |  |  |  |  |  | not run in the time available |
 | `sfu_operands` | special-function lane: operand set-up | not run |  |  |  |  |  |  | not run in the time available |
