@@ -597,8 +597,16 @@ no result.
        GB, the second in its second pass at 5.9 GB with 2,916 violations
        left at 60% of the pass. The global-route report gives a worst
        setup slack of 0.217 ns and a worst hold slack of 0.023 ns with
-       estimated parasitics. A third attempt needs a machine with the
-       memory free.
+       estimated parasitics. A third attempt waits for the machine to
+       have no other large job, and it did not get that turn in the time
+       available.
+   * - ``dma_intake``
+     - No result. The first attempt (commit f813bef, ``make
+       pnr-dma_intake``, 13,074 cells, 4 threads) passed global routing,
+       and the out-of-memory killer stopped the detailed router at 4.8 GB
+       at 70% of its first pass, with 955 violations open, while other
+       jobs held 17 to 19 GB of the machine. The second attempt waits for
+       the machine to have no other large job, like the scoreboard.
    * - ``axi_mst_large``
      - Fails. The first attempt (commit da4cbf4, ``make
        pnr-axi_mst_large``) stopped at pin placement with PPL-0024: the
@@ -606,18 +614,34 @@ no result.
        um, and the die sized at 40% utilization for 12,936 cells has 279
        um. ``syn/pnr.mk`` now lays this row out at 20% utilization, which
        gives about 394 um, and that second attempt was not run in the
-       time available.
-   * - ``seq``, ``seq_large``, the rows of the DMA (``dma_*``), the command processor (``cmd_*`` except ``cmd_ranges``), the feeder (``feed_*`` except ``feed_tpose``), the post-processor (``vpu_*``) and the special-function lane (``sfu_*``), ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+       time available, because it waits for the machine to have no other
+       large job.
+   * - ``seq``, ``seq_large``, ``dma_rd_pack``, ``cmd_fetch``, ``cmd_decode``, ``feed_reader``, ``feed_wtcol``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+     - Not run in the time available. These rows are above about 8,000
+       cells or 5 GB and are laid out only while no other large job runs
+       on the shared machine, which other builds held for most of the
+       time. The sequencer (35,611 cells), ``cmd_fetch`` (31,317),
+       ``cmd_decode`` (45,835), ``feed_wtcol`` (36,045), ``spad``
+       (52,722), ``pe_col`` (about 37,600) and ``acc_slice_large``
+       (32,891) need an hour or more each.
+   * - The other rows of the command processor, the feeder, the
+       post-processor and the special-function lane without a commit in
+       the README (Layout)
      - Not run in the time available. The rows are laid out one at a time
-       on the shared 8-core machine, whose load average was 14 to 39
-       during these runs, and the scoreboard's two attempts took 78
-       minutes. The scratchpad and the large accumulator slice were held
-       back for the change of the RAM wrappers (``jm_ram_sp``,
-       ``jm_ram_1r1w``) and have not been laid out with it. The sequencer
-       (35,611 cells), ``cmd_fetch`` (31,317), ``cmd_decode`` (45,835),
-       ``feed_wtcol`` (36,045), ``pe_col`` (about 37,600) and
-       ``acc_slice_large`` (32,891) are above 20,000 cells and need an
-       hour or more each.
+       in the order of ``syn/pnr.mk``, and each small row took 15 to 18
+       minutes on the shared machine at a load average near 30.
+   * - ``dma_wr_buf``
+     - Not run. The write burst buffer of the DMA is 91,894 cells in the
+       flow's synthesis (commit f813bef), past 40,000. Its storage is
+       three bursts of beats in flops, its only module below is a FIFO
+       with a type parameter, and ``jm_dma_wr_buf`` has no parameter that
+       gives a reduced size with the same structure.
+   * - ``vpu_src``
+     - Not run. The source lines of the post-processor are 49,442 cells
+       in the flow's synthesis (commit f813bef), past 40,000, mostly the
+       flops of its four stream FIFOs (8 lines of 256 bits each). Its
+       modules below are the FIFO and RAM wrappers, and no parameter
+       shrinks the FIFOs.
    * - ``feed_tpose``
      - Not run. The transpose buffer is 173,720 cells in ``make synth``
        (32,768 bits of flops), past 40,000, and ``jm_feed_tpose`` has no
@@ -629,7 +653,8 @@ no result.
        queues of ``jm_cmd``, the command and order FIFOs of ``jm_dma``
        and the FIFOs of its two engines (``jm_dma_rd``, ``jm_dma_wr``),
        the scale queue of ``jm_feed`` and the control pipes of ``jm_vpu``
-       are in no row of ``make pnr``. The flow lays out a whole module
+       and of its output lanes (``jm_vpu_lanes_out``) are in no row of
+       ``make pnr``. The flow lays out a whole module
        with parameters that it can set, and these parts are either logic
        of the parent module itself or instances of ``jm_cmd_queue`` and
        ``jm_fifo`` whose parameter is a type. They are timed only in

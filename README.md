@@ -220,7 +220,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `axi_mst_large` | AXI master, whole, large build | da4cbf4 | 12,936 before layout |  |  |  |  | 0.3 GB, 11 min | fail, the flow stopped at pin placement: 3,702 pins do not fit around the die of 40% utilization. The second attempt, at 20% (`syn/pnr.mk`), was not run in the time available |
 | `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run in the time available: 35,611 cells, more than an hour of flow on the shared machine |
 | `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run in the time available: 34,150 cells, more than an hour of flow on the shared machine |
-| `dma_intake` | DMA: descriptor intake (one of two) | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_intake` | DMA: descriptor intake (one of two) | f813bef | 13,074 before layout |  |  |  |  | 4.8 GB, 28 min | no result, the out-of-memory killer stopped the detailed router while other jobs filled the machine, and the second attempt did not get a turn without other large jobs in the time available |
 | `dma_agen_rd` | DMA: read address generator | f813bef | 5,117 | 0.460 | 0.067 | 0.785 | 0.037 | 2.9 GB, 18 min | pass |
 | `dma_agen_wr` | DMA: write address generator | 4ae8796 | 4,936 | 0.413 | 0.066 | 0.830 | 0.037 | 2.5 GB, 15 min | pass |
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
