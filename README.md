@@ -225,7 +225,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `dma_agen_wr` | DMA: write address generator | 4ae8796 | 4,936 | 0.413 | 0.066 | 0.830 | 0.037 | 2.5 GB, 15 min | pass |
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_wr_pack` | DMA: write data packing | not run |  |  |  |  |  |  | not run in the time available |
-| `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run, 91,894 cells in the flow's synthesis, past 40,000, and it has no parameter for a reduced size |
 | `cmd_fetch` | command processor: fetch | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_control` | command processor: control | not run |  |  |  |  |  |  | not run in the time available |
@@ -241,7 +241,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `feed_wt` | feeder: weight path | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_tpose` | feeder: transpose buffer | not run |  |  |  |  |  |  | not run, 173,720 cells in `make synth`, past 40,000, and it has no parameter for a reduced size |
 | `feed_wtcol` | feeder: column buffer for transposed B | not run |  |  |  |  |  |  | not run in the time available |
-| `spad` | scratchpad, whole, 32 `fakeram7_256x256` | not run |  |  |  |  |  |  | not run in the time available |
+| `spad` | scratchpad, whole, 32 `fakeram7_256x256` | not run |  |  |  |  |  |  | not run in the time available: 52,722 cells, an hour or more without other large jobs on the machine |
 | `pe` | one PE of the array | 94ee7ef | 2,941 | 0.245 | 0.015 | 0.970 | 0.006 | 3.3 GB, 34 min | pass (earlier SDC) |
 | `pe_col` | one of 16 PE columns, small build | not run |  |  |  |  |  |  | not run in the time available |
 | `colred_col` | one of 16 reduction columns, small build | 5b331bd | 8,980 | 0.594 | 0.058 | 1.113 | 0.017 | 3.2 GB, 39 min | pass (earlier SDC) |
@@ -250,7 +250,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `acc_slice_large` | one of 32 accumulator slices, large build | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_intake` | post-processor: drain intake | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_vec` | post-processor: channel vectors | not run |  |  |  |  |  |  | not run in the time available |
-| `vpu_src` | post-processor: source lines | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_src` | post-processor: source lines | not run |  |  |  |  |  |  | not run, 49,442 cells in the flow's synthesis, past 40,000, and it has no parameter for a reduced size |
 | `vpu_rd` | post-processor: scratchpad reads | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_issue` | post-processor: issue | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run in the time available |
