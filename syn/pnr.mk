@@ -17,7 +17,7 @@ PNR_UNITS := regs sb axi_mst axi_mst_large seq seq_large \
 	cmd_fetch cmd_decode cmd_control cmd_write cmd_retire cmd_ranges cmd_queue \
 	feed_walk feed_reader feed_pick feed_launch feed_skew feed_wt feed_tpose feed_wtcol \
 	spad pe pe_col colred_col colred_col_large acc_slice acc_slice_large \
-	vpu_intake vpu_vec vpu_src vpu_rd vpu_issue vpu_lane_in vpu_lanes_out vpu_out \
+	vpu_intake vpu_vec vpu_src vpu_rd vpu_issue vpu_lane_in vpu_lane_out vpu_reduce vpu_out \
 	sfu_reduce sfu_operands cordic_stage sfu_round
 
 # units of up to 40,000 cells, whole
@@ -115,8 +115,11 @@ pnr_params_vpu_rd := $(PNR_SMALL)
 pnr_design_vpu_issue := jm_vpu_issue
 pnr_params_vpu_issue := $(PNR_SMALL)
 pnr_design_vpu_lane_in := jm_vpu_lane_in
-pnr_design_vpu_lanes_out := jm_vpu_lanes_out
-pnr_params_vpu_lanes_out := $(PNR_SMALL)
+# the output lanes with their row reduction are 59,448 cells, so one lane and the
+# reduction are laid out apart. One output lane stands for the four
+pnr_design_vpu_lane_out := jm_vpu_lane_out
+pnr_design_vpu_reduce := jm_vpu_reduce
+pnr_params_vpu_reduce := LANES 4
 pnr_design_vpu_out := jm_vpu_out
 pnr_params_vpu_out := $(pnr_vpu_lines) SLOT_BITS 3 BEAT_DEPTH jm_vpu_pkg::BEAT_DEPTH
 
@@ -145,11 +148,20 @@ pnr-report:
 
 $(foreach unit,$(PNR_UNITS),$(eval pnr-$(unit): $(PNR_DIR)/$(unit).done))
 
+# the file list is expanded once here and handed to the flow. config.mk expands it
+# with a shell call at every reference, which the flow makes about 30 times for each
+# of its steps and recipe lines, and that took 8 to 10 minutes of every layout
+PNR_VERILOG_FILES = $(addprefix $(CURDIR)/,$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f))
+
 # the flow runs as a separate make, so this make's variables must not leak into it.
 # The route database is asked for first, because the flow has no rule of its own for
-# the global route SDC that the final report needs. The GDS is not written
-pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+# the global route SDC that the final report needs. The GDS is not written.
+# glibc gives every router thread heap arenas of its own, which keep freed memory, so
+# the flow runs with two to hold down the detailed router's peak on a shared machine
+pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp MALLOC_ARENA_MAX=2 \
+	$(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) JM_VARIANT=$(1) \
+	VERILOG_FILES="$(PNR_VERILOG_FILES)" \
 	JM_DESIGN=$(pnr_design_$(1)) JM_PARAMS="$(pnr_params_$(1))" NUM_CORES=$(PNR_CORES) \
 	POST_FINAL_REPORT_TCL=$(abspath syn/pnr_corners.tcl) $(pnr_flow_$(1)) \
 	$(PNR_RESULTS)/$(1)/5_route.odb $(PNR_LOGS)/$(1)/6_report.log $(PNR_RESULTS)/$(1)/6_final.sdc

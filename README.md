@@ -232,12 +232,12 @@ minimum input delay was 0, and have not been laid out again since.
 | `axi_mst_large` | AXI master, whole, large build | da4cbf4 | 12,936 before layout |  |  |  |  | 0.3 GB, 11 min | fail, the flow stopped at pin placement: 3,702 pins do not fit around the die of 40% utilization. The second attempt, at 20% (`syn/pnr.mk`), was not run in the time available |
 | `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run in the time available: 35,611 cells, more than an hour of flow on the shared machine |
 | `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run in the time available: 34,150 cells, more than an hour of flow on the shared machine |
-| `dma_intake` | DMA: descriptor intake (one of two) | not run |  |  |  |  |  |  | not run in the time available |
-| `dma_agen_rd` | DMA: read address generator | not run |  |  |  |  |  |  | not run in the time available |
-| `dma_agen_wr` | DMA: write address generator | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_intake` | DMA: descriptor intake (one of two) | f813bef | 13,074 before layout |  |  |  |  | 4.8 GB, 28 min | no result, the out-of-memory killer stopped the detailed router while other jobs filled the machine, and the second attempt did not get a turn without other large jobs in the time available |
+| `dma_agen_rd` | DMA: read address generator | f813bef | 5,117 | 0.460 | 0.067 | 0.785 | 0.037 | 2.9 GB, 18 min | pass |
+| `dma_agen_wr` | DMA: write address generator | 4ae8796 | 4,936 | 0.413 | 0.066 | 0.830 | 0.037 | 2.5 GB, 15 min | pass |
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_wr_pack` | DMA: write data packing | not run |  |  |  |  |  |  | not run in the time available |
-| `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run, 91,894 cells in the flow's synthesis, past 40,000, and it has no parameter for a reduced size |
 | `cmd_fetch` | command processor: fetch | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_control` | command processor: control | not run |  |  |  |  |  |  | not run in the time available |
@@ -253,7 +253,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `feed_wt` | feeder: weight path | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_tpose` | feeder: transpose buffer | not run |  |  |  |  |  |  | not run, 173,720 cells in `make synth`, past 40,000, and it has no parameter for a reduced size |
 | `feed_wtcol` | feeder: column buffer for transposed B | not run |  |  |  |  |  |  | not run in the time available |
-| `spad` | scratchpad, whole, 32 `fakeram7_256x256` | not run |  |  |  |  |  |  | not run in the time available |
+| `spad` | scratchpad, whole, 32 `fakeram7_256x256` | not run |  |  |  |  |  |  | not run in the time available: 52,722 cells, an hour or more without other large jobs on the machine |
 | `pe` | one PE of the array | 94ee7ef | 2,941 | 0.245 | 0.015 | 0.970 | 0.006 | 3.3 GB, 34 min | pass (earlier SDC) |
 | `pe_col` | one of 16 PE columns, small build | not run |  |  |  |  |  |  | not run in the time available |
 | `colred_col` | one of 16 reduction columns, small build | 5b331bd | 8,980 | 0.594 | 0.058 | 1.113 | 0.017 | 3.2 GB, 39 min | pass (earlier SDC) |
@@ -262,11 +262,12 @@ minimum input delay was 0, and have not been laid out again since.
 | `acc_slice_large` | one of 32 accumulator slices, large build | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_intake` | post-processor: drain intake | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_vec` | post-processor: channel vectors | not run |  |  |  |  |  |  | not run in the time available |
-| `vpu_src` | post-processor: source lines | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_src` | post-processor: source lines | not run |  |  |  |  |  |  | not run, 49,442 cells in the flow's synthesis, past 40,000, and it has no parameter for a reduced size |
 | `vpu_rd` | post-processor: scratchpad reads | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_issue` | post-processor: issue | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run in the time available |
-| `vpu_lanes_out` | post-processor: output lanes and row reduction | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_lane_out` | post-processor: one of four output lanes | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_reduce` | post-processor: row reduction | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_out` | post-processor: output packing | not run |  |  |  |  |  |  | not run in the time available |
 | `sfu_reduce` | special-function lane: argument reduction | not run |  |  |  |  |  |  | not run in the time available |
 | `sfu_operands` | special-function lane: operand set-up | not run |  |  |  |  |  |  | not run in the time available |
