@@ -141,8 +141,17 @@ gates_upper_top = $(GATES_UNIT_DIR)/colred_col_small_upper.v
 # does not fit. The array and the special-function lanes stay RTL by default
 GATES_MIXED_UNITS ?= reset_sync regs axi_mst cmd_small sb seq_small dma_small spad feed_small \
 	colred_small acc_small vpu_small
-gates_netlists_mixed = $(foreach unit,$(GATES_MIXED_UNITS),$(call gates_x_netlists,$(unit)))
+GATES_MIXED_RTL_BLOCKS ?= sfu_lane
+gates_netlists_mixed = $(filter-out $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(GATES_MIXED_RTL_BLOCKS))), \
+	$(foreach unit,$(GATES_MIXED_UNITS),$(call gates_x_netlists,$(unit))))
 gates_upper_mixed = $(if $(filter colred_small,$(GATES_MIXED_UNITS)),$(gates_upper_x/colred_small))
+
+# the same test on the small top netlist with the PE array and the special-function lanes as
+# RTL. The array's netlist module becomes a wrapper around the RTL array of the small build
+gates_netlists_part = $(gates_netlists_top)
+gates_upper_part = $(gates_upper_top)
+gates_split_part = --rtl '^jm_pe$$' --rtl '^jm_sfu_lane$$' --rtl '\$$jm_sfu_lane\.' \
+	--wrap '\jm_pe_array$$jm_mxu_top.u_pe_array=jm_pe_array \#(.BUILD(jm_pkg::JM_BUILD_SMALL))'
 
 # Verilator takes about twice the time and memory when it inlines every cell itself, so the
 # cells are flattened into each module by Yosys first, GATES_FLATTEN_JOBS modules at a time
@@ -152,32 +161,40 @@ $(GATES_DIR)/%/flat.v: $(GATES_DIR)/%/netlist.v $(GATES_DIR)/asap7_cells.v dv/ga
 		dv/gates/flatten.tcl
 	@echo "gates-$*: flatten"
 	@rm -rf $(GATES_DIR)/$*/split
-	@python3 dv/gates/split.py --dir $(GATES_DIR)/$*/split $<
-	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/flatten.time \
+	@python3 dv/gates/split.py --dir $(GATES_DIR)/$*/split $(gates_split_$*) $<
+	@/usr/bin/time -v -o $(GATES_DIR)/$*/flatten.time \
 	  xargs -P $(GATES_FLATTEN_JOBS) -I @ env TMPDIR=/tmp GATES_MODULE=$(GATES_DIR)/$*/split/@ \
 	  GATES_STUBS=$(GATES_DIR)/$*/split/stubs.v GATES_CELLS=$(GATES_DIR)/asap7_cells.v \
 	  yosys -q -l $(GATES_DIR)/$*/split/@.log -c dv/gates/flatten.tcl \
 	  < $(GATES_DIR)/$*/split/modules.txt > $(GATES_DIR)/$*/flatten.log 2>&1 || \
 	  { tail -20 $(GATES_DIR)/$*/flatten.log; exit 1; }
-	@sed 's|$$|.flat.v|; s|^|$(GATES_DIR)/$*/split/|' $(GATES_DIR)/$*/split/modules.txt | xargs cat > $@.tmp
+	@{ sed 's|$$|.flat.v|; s|^|$(GATES_DIR)/$*/split/|' $(GATES_DIR)/$*/split/modules.txt | xargs cat; \
+	  cat $(GATES_DIR)/$*/split/wrappers.sv; } > $@.tmp
 	@mv $@.tmp $@
 
 # the RTL files of the modules that a netlist defines are left out, one module being one file
-$(GATES_DIR)/mixed/rtl.f: $(GATES_DIR)/mixed/flat.v $(shell python3 syn/flist.py $(RTL_F))
+$(GATES_DIR)/mixed/rtl.f $(GATES_DIR)/part/rtl.f: $(GATES_DIR)/%/rtl.f: $(GATES_DIR)/%/flat.v \
+		$(shell python3 syn/flist.py $(RTL_F))
 	@sed -n 's|^module \([A-Za-z_0-9]*\)(.*|/\1.sv|p' $< > $@.exclude
 	@python3 syn/flist.py $(RTL_F) | tr ' ' '\n' | grep -v -F -f $@.exclude > $@
 
 gates_sources_top = $(GATES_DIR)/top/flat.v
 gates_sources_mixed = -f $(GATES_DIR)/mixed/rtl.f $(GATES_DIR)/mixed/flat.v -GBUILD=$(build_value_small) \
 	-Wno-PINNOTFOUND
+gates_sources_part = -f $(GATES_DIR)/part/rtl.f $(GATES_DIR)/part/flat.v
 
-# Verilator runs alone first, so that its own peak memory is measured apart from the C++ compile
+# Verilator runs alone first, so that its own peak memory is measured apart from the C++ compile.
+# Only Verilator takes GATES_LOCK, and it stops at GATES_VERILATOR_MEMORY GB of virtual memory
+GATES_VERILATOR_MEMORY ?= 20
+
 $(GATES_DIR)/top/jm_top_tb: $(GATES_DIR)/top/flat.v
 $(GATES_DIR)/mixed/jm_top_tb: $(GATES_DIR)/mixed/flat.v $(GATES_DIR)/mixed/rtl.f
+$(GATES_DIR)/part/jm_top_tb: $(GATES_DIR)/part/flat.v $(GATES_DIR)/part/rtl.f
 $(GATES_DIR)/%/jm_top_tb: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
 	@echo "gates-$*: verilate"
 	@rm -rf $(GATES_DIR)/$*/obj
-	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/verilate.time \
+	@ulimit -v $$(( $(GATES_VERILATOR_MEMORY) * 1048576 )); \
+	  $(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/verilate.time \
 	  $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -fno-dfg --x-assign unique \
 	  --x-initial unique -CFLAGS -std=c++17 --output-split 20000 \
 	  --top-module $(TOP) $(gates_sources_$*) $(GATES_MODELS) \
@@ -185,18 +202,18 @@ $(GATES_DIR)/%/jm_top_tb: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
 	  $(TOP_HARNESS_SRCS) > $(GATES_DIR)/$*/verilate.log 2>&1 || \
 	  { tail -20 $(GATES_DIR)/$*/verilate.log; exit 1; }
 	@echo "gates-$*: compile"
-	@$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/compile.time \
+	@/usr/bin/time -v -o $(GATES_DIR)/$*/compile.time \
 	  env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_DIR)/$*/obj -f Vjm_mxu_top.mk \
 	  OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
 	  > $(GATES_DIR)/$*/compile.log 2>&1 || { tail -20 $(GATES_DIR)/$*/compile.log; exit 1; }
 	@cp $(GATES_DIR)/$*/obj/jm_top_tb $@
 
 # run_top.sh writes a result line for a crash or a time-out too
-.PHONY: gates-mixed gates-need-top gates-need-mixed
-gates-need-top gates-need-mixed: gates-need-%:
+.PHONY: gates-mixed gates-part gates-need-top gates-need-mixed gates-need-part
+gates-need-top gates-need-mixed gates-need-part: gates-need-%:
 	$(call gates_need,$(gates_netlists_$*))
 
-gates-top gates-mixed: gates-%: gates-need-% $(GATES_DIR)/%/jm_top_tb
+gates-top gates-mixed gates-part: gates-%: gates-need-% $(GATES_DIR)/%/jm_top_tb
 	@mkdir -p $(GATES_DIR)/$*/dumps
 	@rm -f $(GATES_DIR)/$*/results/$(GATES_TOP_TEST).txt
 	@JM_TEST_TIMEOUT=$(GATES_TIMEOUT) /usr/bin/time -v -o $(GATES_DIR)/$*/run.time \
