@@ -710,40 +710,45 @@ Verification
        ``dma_store_stream_64k`` and ``dma_load_beside_matmul``) had no
        result yet, and ``make formal-cmd`` was not run.
    * - X check of the unit netlists (``make gates-x``)
-     - Run outside CI on the netlists of commit 471e8a8. 18 of the 20
-       unit and block netlists passed, among them the command processor,
-       the DMA, the feeder, the scratchpad and the special-function lane
-       (``syn/README.rst``, Gate-level results). The feeder's transpose
-       and column buffers, blocks of their own since then
-       (``feed_tpose_small``, ``feed_wtcol_small``), have not been run.
-       ``pe_array_small`` (618,693 cells with its 256 PEs) and
-       ``vpu_small`` (1,117,136 cells with its four special-function
-       lanes) do not fit: Icarus Verilog stopped at the 5 GB limit of the
-       target within a minute. They were not run with a higher limit,
-       because the machine's lock for builds above 5 GB was held by a
-       synthesis of the large top. The check holds every input
-       at 0 after reset, so it covers the reset state and the idle
-       outputs only. The SRAM models start with random contents, not X,
-       and the payload fields of a port that has a valid of its own are
-       not checked.
+     - Run outside CI. The feeder's netlist is of commit 36187e2, and
+       every other one of RTL that 36187e2 leaves unchanged (commits
+       3c2caa6, 89bdeb4 and 471e8a8, ``syn/README.rst``, Gate-level
+       results). 20 of the 22 unit and block netlists passed, among them
+       the command processor, the DMA, the feeder with its transpose and
+       column buffers, the scratchpad and the special-function lane.
+       ``pe_array_small`` (618,693 cells with its 256 PEs) failed. Run
+       under the lock with 12 GB, Icarus Verilog was still compiling at
+       5.8 GB when the 45-minute time-out stopped it on the loaded
+       machine. ``vpu_small`` (1,117,136 cells with its four
+       special-function lanes) has not been run with more than 5 GB.
+       Icarus Verilog stopped at that limit of the target within a
+       minute, and at about 12 kB per cell it needs about 13 GB, more
+       than the shared machine had free. The check holds every input at 0
+       after reset, so it covers the reset state and the idle outputs
+       only. The SRAM models start with random contents, not X, and the
+       payload fields of a port that has a valid of its own are not
+       checked.
    * - Top-level test on the small top netlist (``make gates-top``)
-     - Not run. No small top netlist was available: its synthesis in the
-       same tree was stopped to free memory, and its Verilator build,
-       put at about 20 GB, needs the lock for large builds, which was
-       held by a synthesis of the large top. ``make gates-mixed`` ran
-       ``gemm_s8_s8`` (seed 1021) unchanged on the RTL top with seven
-       units as netlists (registers, AXI master, command processor,
-       scoreboard, sequencer, scratchpad and reset synchronizer, 218,838
-       cells), and it passed with 21 GEMMs in 50,085 cycles. It passed
-       again with the reduction columns and the accumulator as netlists
-       too (401,117 cells), the upper-half columns from their own
-       netlist.
-       The feeder, the DMA, the post-processor and the PE array have not
-       been run as netlists in a top-level test, and the default set of
-       ``make gates-mixed`` (every unit but the PE array and the lanes)
-       has not been run. A copy of the scratchpad netlist with one flop
-       of the feeder's activation read data fed from its neighbour's
-       input failed the same run with 320 errors.
+     - Not met. The small top netlist of commit 36187e2 (2,633,193 cells
+       with every block instance) has not been built. Verilator, run
+       under the lock for large builds with a limit of 16 GB, had reached
+       13.0 GB after 6 minutes when it was stopped, because the free
+       memory of the shared machine had fallen below 1 GB. Whether it
+       builds within the 20 GB of the specification is not known.
+       ``make gates-part`` (the top netlist with the PE array and the
+       lanes as RTL, about 10 GB or more) was not verilated for the same
+       reason. ``make gates-mixed`` ran ``gemm_s8_s8`` (seed 1021)
+       unchanged on the RTL top in four parts, each below 4.1 GB in
+       Verilator, which together put every unit netlist except the PE
+       array, and every block netlist except the PE and the lanes,
+       through the test (1,108,394 cells in all). All four passed, each
+       in 50,085 cycles. The PE array has not been run as a netlist in a
+       top-level test, and neither the default set of
+       ``make gates-mixed`` nor any other set larger than 401,117 cells
+       has been run in one build. A copy of the scratchpad netlist with
+       one flop of the feeder's activation read data fed from its
+       neighbour's input failed the same test with 320 errors (commit
+       471e8a8).
    * - Reduction column netlist of the tops
      - The tops read one netlist of ``jm_colred_col``, synthesized with
        ``COL = 0``, for all 16 columns of the small build. Columns 8 to

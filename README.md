@@ -179,7 +179,7 @@ packages.
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | missed, -0.012 ns at commit 3c2caa6, on the feeder's weight-loaded event into the sequencer's release counter, not fixed yet (`doc/known_issues.rst`, Timing) | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | missed, -0.0005 ns at commit 3c2caa6, on the DMA's completion port into the stop point of the command processor. Commit 89bdeb4 removes the chain of comparisons behind that port and has not been timed in a top (`doc/known_issues.rst`, Timing). | `make synth` |
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56) and the range checks of the command processor (commit 424e0f4) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard has no result, because the out-of-memory killer of the shared machine stopped its detailed router twice, the large AXI master stopped at pin placement, and the other rows were not run in the time available (see Layout below). | `make pnr` |
-| Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 18 of the 20 unit and block netlists passed the X check, the PE array and the post-processor with its lanes do not fit in 5 GB (commit 471e8a8, `make gates-x`). `gemm_s8_s8` passed on the RTL top with nine units as netlists (`make gates-mixed`), and the top netlist itself has not been run (`make gates-top`) | `make gates` |
+| Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 20 of the 22 unit and block netlists passed the X check (netlists of commit 36187e2 for the feeder and of unchanged RTL for the rest, `make gates-x`). The Icarus compile of the PE array was stopped by the 45-minute time-out at 5.8 GB, and the post-processor with its lanes, put at about 13 GB, was not run with more than 5 GB. `gemm_s8_s8` passed on the RTL top with every unit but the PE array as netlists, the lanes as RTL, in four builds (`make gates-mixed`). The top netlist of commit 36187e2 (2,633,193 cells) was stopped at 13.0 GB in Verilator when the shared machine ran short of memory and has not been built (`make gates-top`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,198 of 3,236) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 6d1210e | `make coverage` in `.ci/run` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes, and at most 100 CPU minutes so that 2 cores finish within an hour | not met. Passed in 2,846 s wall and 207.5 CPU minutes (11,103 s user, 1,349 s system) at commit 6d1210e, on the 8-core machine beside other work (load average 14 to 41). The mutants took 120 of those CPU minutes. `.ci/run` on 2 cores was not run to its end (`doc/known_issues.rst`, CI time). | `.ci/run` |
