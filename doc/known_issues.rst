@@ -823,8 +823,8 @@ Verification
        ``jm_vpu_cvt`` and ``size_log_of`` of ``jm_vpu_issue``. They are
        not excluded.
    * - Time of ``make ci`` with coverage
-     - 207.5 CPU minutes at commit 6d1210e, above the CI budget of 100,
-       so it cannot finish within an hour on 2 cores (CI time below).
+     - 110.4 CPU minutes at commit 91635e4, above the CI budget of 100.
+       On 2 cores the run took 55.7 minutes (CI time below).
    * - ``make coverage-large``
      - Not run to its end. Its top-level part ran on commit ade6159
        (above), but the unit runs of the large build and the report were
@@ -1030,10 +1030,11 @@ Verification
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
        formal
-     - Missed. ``.ci/run`` passed in 2,846 s with 207.5 CPU minutes at
-       commit 6d1210e on a loaded 8-core machine, above the 100 CPU
-       minutes that would keep it within half an hour on 8 cores and an
-       hour on 2 (CI time below).
+     - Not measured on the final commit. ``.ci/run`` on 2 cores passed
+       in 55.7 minutes with 110.4 CPU minutes at commit 91635e4, above
+       the 100 CPU minutes of the budget. On 8 cores the last run, at
+       commit 6d1210e with 207.5 CPU minutes, took 2,846 s (CI time
+       below).
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
@@ -1103,159 +1104,20 @@ CI time
 -------
 
 ``.ci/run`` prints the wall time and the user and system CPU time of
-each target of ``make ci`` and of the whole run. The CPU time is the
-figure that decides the wall time on a small machine, because every
-target but the last few top-level tests runs side by side. A run within
-an hour on 2 cores needs at most 100 CPU minutes.
+each target of ``make ci`` and of the whole run. The CPU time decides
+the wall time on a small machine, because every target but the last
+few top-level tests runs side by side. A run within an hour on 2 cores
+needs about 100 CPU minutes or less.
 
-Each part below was measured on commit 471e8a8 with ``/usr/bin/time``
-around its make target, one part at a time, with ccache starting empty,
-on the 8-core flow machine while other work kept its load average
-between 25 and 37. Contention inflates CPU time somewhat, so the
-figures are upper bounds for an idle machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Make target
-     - CPU seconds
-   * - Lint, every check
-     - ``make lint``
-     - 97 (Verilator reports 62 for the large top with the column shell,
-       29 for the small top and 4 for the large column)
-   * - Elaboration, small build
-     - ``make elab-small``
-     - 68
-   * - Elaboration, large PE column
-     - ``make elab-large-column``
-     - 5
-   * - Elaboration, large top
-     - ``make elab-large-top``
-     - more than 581. The kernel stopped it in its second check at
-       7.3 GB, while the machine's memory was full.
-   * - Accumulator, FP32 adder and both builds
-     - ``make test-acc``
-     - 263, of which 37 in the runs
-   * - PE array, small build, and rounding stage
-     - ``make test-array``
-     - 239, of which 10 in the runs
-   * - Control, both builds
-     - ``make test-ctrl``
-     - 373, of which 12 in the runs
-   * - DMA, both builds
-     - ``make test-dma``
-     - 70, of which 10 in the runs
-   * - Feeder and sequencer, lint and both builds
-     - ``make test-feed``
-     - 239, of which 70 in the lint and the runs
-   * - PE, both builds
-     - ``make test-pe``
-     - 55, of which 13 in the runs
-   * - Scoreboard, dense and wide
-     - ``make test-sb``
-     - 179, of which 101 in the runs
-   * - Special-function unit, both lane counts (not the accuracy sweep)
-     - ``make test-sfu``
-     - 113, of which 14 in the runs
-   * - Scratchpad, two RAM shapes and both builds
-     - ``make test-spad``
-     - 127, of which 7 in the runs
-   * - Post-processor, its four testbenches
-     - ``make test-vpu``
-     - 181, of which 8 in the runs
-   * - Small top, instrumented build
-     - ``make build/top-small/jm_top_tb``
-     - 383
-   * - Small top, the tests of ``top_small.list`` on that build, with the
-       model's self-test and the result checks
-     - ``make test-top``
-     - 1,973
-   * - Sequencer, both builds
-     - ``make test-seq``
-     - 471, of which 16 in the runs
-   * - Mutants, 81 rows, each copy built and run
-     - ``make mutants-run``
-     - 6,719
-   * - Equivalence proofs, the 16 rows of ``equivalent.csv``
-     - ``make mutants-equiv``
-     - 166
-   * - Formal, the 13 SymbiYosys tasks
-     - ``make formal``
-     - 160
-   * - Coverage merge and report
-     - ``make coverage-report``
-     - 5
-   * - Total of the parts above
-     -
-     - 12,527 (209 minutes)
-
-
-The accuracy sweep of ``make sfu-accuracy`` was not measured, so the
-whole of ``make ci`` takes somewhat more than the total. The mutants
-take most of the run. Each row verilates and compiles its
-testbench again in full, because Verilator inlines a unit into one class
-whose header changes with most mutations, so ccache reuses only the
-objects of the Verilator runtime and of the testbench's own C++ files.
-Per row, ``test-seq`` took 263 CPU seconds, ``test-array`` 193 (284 to
-444 for the PE rows, 30 to 40 for the column-reduction rows, whose
-hierarchical blocks stay in the cache), ``test-ctrl`` 109,
-``test-acc`` 88, ``test-feed-large`` 75, ``test-vpu`` 63, ``test-sfu``
-62, ``test-sb`` 47, ``test-feed-small`` 43, ``test-spad`` 23 and
-``test-dma`` 15. ``run.py`` prints the wall and CPU seconds of every row.
-
-The small-build control testbench was built and run by hand with the
-flags of ``make test-ctrl``, its three seeds included, at three
-optimization levels of the fast code, with ccache off.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Fast code
-     - Build, CPU seconds
-     - Three seeds, CPU seconds
-   * - -O0
-     - 85
-     - 60
-   * - -O1
-     - 209
-     - 8
-   * - -Os
-     - 240
-     - 3
-
-The build outweighs the runs at every level, so the control testbench is
-compiled at -O0. The sequencer testbench, whose generated C++ files
-reach 14 MB, stays at -O1. Its small build took 98 user CPU seconds and
-its four seeds 25 at -O0 (``make test-seq`` with the optimization flags
-given on the command line), against about 190 and 8 at -O1 (half of
-``make test-seq`` on both builds), but its mutant copies run their seeds
-up to a late failure. In the ``.ci/run`` of commit 6d1210e, with the
-sequencer at -O0, rows 47 to 50 took 103, 812, 791 and 726 CPU seconds.
-At -O1 (commit 3c6acf2, ``dv/mutants/run.py --ids 47,48,49,50``) they
-took 289, 377, 376 and 383, and ``make test-seq`` took 402 CPU seconds
-on both builds. The PE array testbench stays at -O1, because its small build
-and seeds took 237 user CPU seconds at -O0, more than the 215 of the
-whole of ``make test-array`` at -O1. The elaboration
-checks the flat netlist once, where the earlier script flattened a design that read_slang had already flattened and ran the
-clean-up and the check a second time. The large top spent its last
-minutes in that second check before it was stopped.
-
-``.ci/run`` on a fresh clone of commit 5f0ff6c (the control testbench at
--O0 and the single elaboration check, the sequencer still at -O1), with
-an empty HOME, was started on 2 cores (``taskset -c 0,1``) of the loaded
-flow machine. Lint passed with 129 CPU seconds (87 user, 42 system) in
-958 s. Elaboration passed with 441 CPU seconds (389 user, 52 system)
-for all three parts, where the large top alone had taken more than 581
-before, and its 2,654 s of wall time include about 31 minutes of waiting
-for the machine's lock on large jobs. The run was stopped after 64
-minutes, during ``make test`` and ``make mutants`` and before ``make
-formal`` had started.
-
-``.ci/run`` on a fresh clone of commit 6d1210e, with an empty HOME, on
-all 8 cores of the flow machine beside other work (load average 14 to
-41), passed in 2,846 s wall with 207.5 CPU minutes (11,103 s user and
-1,349 s system). The targets took:
+``.ci/run`` on a fresh clone of commit 91635e4, with an empty HOME,
+restricted to 2 cores (``taskset -c 0,1 ./.ci/run``, so ``nproc`` gave
+2) while other work ran on the other six cores of the flow machine,
+passed in 3,340 s (55.7 minutes) with 110.4 CPU minutes (6,223 s user
+and 402 s system). It ran 136 small-build top-level tests (passed, and
+``cmd_rate_fences`` as its known failure), every unit testbench, the 81
+mutant rows (72 killed, 9 known survivors), the 13 formal tasks, both
+lints and the elaboration of both builds, and the coverage report. The
+targets took:
 
 .. list-table::
    :header-rows: 1
@@ -1264,24 +1126,55 @@ all 8 cores of the flow machine beside other work (load average 14 to
      - Wall, s
      - CPU, s (user and system)
    * - ``make lint``
-     - 700
-     - 115
-   * - ``make formal``
-     - 1,056
-     - 287
+     - 92
+     - 88
    * - ``make elab``
-     - 1,823
-     - 489
-   * - ``make mutants`` (81 rows, 72 killed, 9 known survivors)
-     - 2,485
-     - 7,212
-   * - ``make test`` (131 small top-level tests passed) and ``make coverage``
-     - 2,834 together
-     - about 4,350, the rest of the run
+     - 403
+     - 417
+   * - ``make formal``
+     - 132
+     - 133
+   * - ``make mutants``
+     - 2,592
+     - 2,609
+   * - ``make test``
+     - 3,160
+     - 3,360
+   * - ``make coverage`` (report)
+     - 5
+     - 5
 
-The mutants take 58% of the CPU time, so the budget of 100 CPU minutes
-cannot be reached by flags. Each copy must compile less, for example by
-keeping the mutated module out of Verilator's inlining so that ccache
-reuses the objects of every other module, and that has not been built.
-``.ci/run`` on 2 cores was not run to its end on any of these commits.
+The wall time is within the hour, and the CPU time misses the budget of
+100 minutes by 10.4 minutes. The run on 8 cores was not repeated on this
+commit. At 6d1210e it took 2,846 s and 207.5 CPU minutes.
 
+Two rounds of changes brought the CPU time down from 207.5 minutes. The
+first built each testbench once, compiled the control testbench at -O0
+and checked the elaborated netlist once. The second took the mutants
+from 7,212 to 2,609 CPU seconds and the unit builds down by about 100.
+A mutant copy now stops at its first failing seed (``FAIL_FAST``), the
+copies compile through a cache of their own, and the first row of each
+target runs before the others so that the later rows reuse the objects
+of every unchanged C++ file. The copies of the control testbench build
+at -O1 and those of the PE array without the dataflow optimization,
+whose numbering of temporaries otherwise changes every file. The PE,
+DMA, scratchpad and reduction testbenches compile as one C++ file.
+``dv/mutants/README.rst`` gives the row figures.
+
+What remains is mostly ``make test``. Measured on commit 36187e2, one
+target at a time, its Verilator builds took about 2,250 CPU seconds
+(the instrumented small top 364, the sequencer 259 and 150, the PE
+array 229, the large accumulator 153, the control testbench 105 per
+build), the top-level runs 1,308 in this run (``mm_dr7_u8_mem`` 217,
+``mm_mem_tiles`` 101, ``cvt_dr7_u8_sum`` 86) and the unit runs about 300.
+Perf on ``gemm_s8_s8`` put 98% of a top-level run in the Verilated model,
+and -O2 and -Os made the top-level runs slower, so no compiler setting
+of the harness was found that shortens them. The sequencer testbench's
+inlined initial block is one coroutine of 13.7 MB, which dominates its
+build, and its seeds of a hanging mutant run to the 20,000,000-cycle
+watchdog after the first error. Neither was changed.
+
+The control testbench is compiled at -O0, because its build outweighs
+its runs. Built and run by hand with the flags of ``make test-ctrl`` on
+the small build, ccache off, the build took 85, 209 and 240 CPU seconds
+at -O0, -O1 and -Os, and its three seeds 60, 8 and 3.

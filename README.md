@@ -120,10 +120,10 @@ of Verilator and the copies that `make mutants` builds take their slots
 from the same make job server, the mutants at most half of them. The
 top level is the exception and compiles with four jobs of its own, because
 it is the longest build of `make test`. C++ objects go through ccache (`build/ccache`) when it is
-installed. A mutant copy reuses the objects of the Verilator runtime and of
-the testbench's own C++ files, but rarely those of the design, because
-Verilator inlines a unit's modules into one class whose header changes
-with most mutations. The control testbench is compiled at -O0, because
+installed. The mutant copies compile through a cache of their own, and the first
+row of each target runs before the others, so that the later rows reuse
+the objects of every C++ file that their mutation leaves unchanged
+(`dv/mutants/README.rst`). The control testbench is compiled at -O0, because
 its build costs far more than its runs. The sequencer testbench stays at
 -O1, because its mutant copies run long at -O0 (times in
 `doc/known_issues.rst`, CI time). The PE, DMA, scratchpad and reduction
@@ -192,9 +192,9 @@ packages.
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | met, 0.246 ns at commit 36187e2, on the command processor's status path, blocks as timing models (`syn/README.rst`, Results) | `make synth` |
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56) and the range checks of the command processor (commit 424e0f4) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard has no result, because the out-of-memory killer of the shared machine stopped its detailed router twice, the large AXI master stopped at pin placement, and the other rows were not run in the time available (see Layout below). | `make pnr` |
 | Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 20 of the 22 unit and block netlists passed the X check (netlists of commit 36187e2 for the feeder and of unchanged RTL for the rest, `make gates-x`). The Icarus compile of the PE array was stopped by the 45-minute time-out at 5.8 GB, and the post-processor with its lanes, put at about 13 GB, was not run with more than 5 GB. `gemm_s8_s8` passed on the RTL top with every unit but the PE array as netlists, the lanes as RTL, in four builds (`make gates-mixed`). The top netlist of commit 36187e2 (2,633,193 cells) was stopped at 13.0 GB in Verilator when the shared machine ran short of memory and has not been built (`make gates-top`) | `make gates` |
-| Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,198 of 3,236) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 6d1210e | `make coverage` in `.ci/run` |
-| Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
-| `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes, and at most 100 CPU minutes so that 2 cores finish within an hour | not met. Passed in 2,846 s wall and 207.5 CPU minutes (11,103 s user, 1,349 s system) at commit 6d1210e, on the 8-core machine beside other work (load average 14 to 41). The mutants took 120 of those CPU minutes. `.ci/run` on 2 cores was not run to its end (`doc/known_issues.rst`, CI time). | `.ci/run` |
+| Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,205 of 3,243) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 91635e4 | `make coverage` in `.ci/run` |
+| Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending, in the `.ci/run` of commit 91635e4 (40.7 CPU minutes for the rows) | `make mutants` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, and at most 100 CPU minutes so that 2 cores finish within an hour | 2 cores: passed in 3,340 s (55.7 minutes) with 110.4 CPU minutes (6,223 s user, 402 s system) at commit 91635e4, run as `taskset -c 0,1 ./.ci/run` beside other work on the remaining six cores. The CPU figure misses the 100 minutes by 10.4. 8 cores: not run on the final commit, the last run (commit 6d1210e, 207.5 CPU minutes) took 2,846 s. Per target and what takes the time: `doc/known_issues.rst`, CI time. | `.ci/run` |
 
 The utilization figures are ACTIVE divided by CYCLES from the block's
 counters. `make synth` and `make perf` run outside CI. The large build
