@@ -760,22 +760,24 @@ Verification
        payload fields of a port that has a valid of its own are not
        checked.
    * - Top-level test on the small top netlist (``make gates-top``)
-     - Not met. The small top netlist of commit 36187e2 (2,633,193 cells
-       with every block instance) has not been built. Verilator, run
-       under the lock for large builds with a limit of 16 GB, had reached
-       13.0 GB after 6 minutes when it was stopped, because the free
-       memory of the shared machine had fallen below 1 GB. Whether it
-       builds within the 20 GB of the specification is not known.
-       ``make gates-part`` (the top netlist with the PE array and the
-       lanes as RTL, about 10 GB or more) was not verilated for the same
-       reason. ``make gates-mixed`` ran ``gemm_s8_s8`` (seed 1021)
-       unchanged on the RTL top in four parts, each below 4.1 GB in
-       Verilator, which together put every unit netlist except the PE
-       array, and every block netlist except the PE and the lanes,
-       through the test (1,108,394 cells in all). All four passed, each
-       in 50,085 cycles. The PE array has not been run as a netlist in a
-       top-level test, and neither the default set of
-       ``make gates-mixed`` nor any other set larger than 401,117 cells
+     - Not met on the whole netlist. The small top netlist of commit
+       36187e2 (2,633,193 cells with every block instance) does not
+       build in Verilator within 20 GB. A first run under a limit of
+       16 GB was stopped at 13.0 GB after 6 minutes, when the machine's
+       free memory fell below 1 GB. A second run, with
+       ``GATES_VERILATOR_MEMORY=20`` and 18 GB free at its start, reached
+       20.4 GB of resident memory after 6 minutes 27 s and was killed by
+       the kernel's out-of-memory killer before its report. The largest
+       netlist that fits was then run: ``make gates-part`` (the top
+       netlist with the PE array and the special-function lanes as RTL,
+       every other unit and block a netlist, 1,099,881 cells) passed
+       ``gemm_s8_s8`` (seed 1021) unchanged in 50,085 cycles, the count
+       of the RTL run. Its Verilator run took 10 minutes and 11.4 GB,
+       the C++ compile 20 minutes and 1.5 GB, and the test 3 minutes.
+       ``make gates-mixed`` also ran the test in four parts, each below
+       4.1 GB in Verilator, and all four passed in 50,085 cycles. The PE
+       array has not been run as a netlist in a top-level test. Apart
+       from ``make gates-part``, no set larger than 401,117 cells
        has been run in one build. A copy of the scratchpad netlist with
        one flop of the feeder's activation read data fed from its
        neighbour's input failed the same test with 320 errors (commit

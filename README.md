@@ -191,7 +191,7 @@ packages.
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | met, 0.250 ns at commit 36187e2, on the command processor's status path, blocks as timing models (`syn/README.rst`, Results) | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | met, 0.246 ns at commit 36187e2, on the command processor's status path, blocks as timing models (`syn/README.rst`, Results) | `make synth` |
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56) and the range checks of the command processor (commit 424e0f4) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard has no result, because the out-of-memory killer of the shared machine stopped its detailed router twice, the large AXI master stopped at pin placement, and the other rows were not run in the time available (see Layout below). | `make pnr` |
-| Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 20 of the 22 unit and block netlists passed the X check (netlists of commit 36187e2 for the feeder and of unchanged RTL for the rest, `make gates-x`). The Icarus compile of the PE array was stopped by the 45-minute time-out at 5.8 GB, and the post-processor with its lanes, put at about 13 GB, was not run with more than 5 GB. `gemm_s8_s8` passed on the RTL top with every unit but the PE array as netlists, the lanes as RTL, in four builds (`make gates-mixed`). The top netlist of commit 36187e2 (2,633,193 cells) was stopped at 13.0 GB in Verilator when the shared machine ran short of memory and has not been built (`make gates-top`) | `make gates` |
+| Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 20 of the 22 unit and block netlists passed the X check (netlists of commit 36187e2 for the feeder and of unchanged RTL for the rest, `make gates-x`). The Icarus compile of the PE array was stopped by the 45-minute time-out at 5.8 GB, and the post-processor with its lanes, put at about 13 GB, was not run with more than 5 GB. `gemm_s8_s8` passed on the RTL top with every unit but the PE array as netlists, the lanes as RTL, in four builds (`make gates-mixed`). The top netlist of commit 36187e2 (2,633,193 cells) does not build in Verilator within 20 GB (killed at 20.4 GB, `make gates-top`), and the largest one that fits, the top netlist with the PE array and the lanes as RTL (1,099,881 cells, 11.4 GB), passed `gemm_s8_s8` in 50,085 cycles (`make gates-part`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,205 of 3,243) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 91635e4 | `make coverage` in `.ci/run` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending, in the `.ci/run` of commit 91635e4 (40.7 CPU minutes for the rows) | `make mutants` |
 | `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, and at most 100 CPU minutes so that 2 cores finish within an hour | 2 cores: passed in 3,340 s (55.7 minutes) with 110.4 CPU minutes (6,223 s user, 402 s system) at commit 91635e4, run as `taskset -c 0,1 ./.ci/run` beside other work on the remaining six cores. The CPU figure misses the 100 minutes by 10.4. 8 cores: not run on the final commit, the last run (commit 6d1210e, 207.5 CPU minutes) took 2,846 s. Per target and what takes the time: `doc/known_issues.rst`, CI time. | `.ci/run` |
