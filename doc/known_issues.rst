@@ -790,16 +790,42 @@ Verification
      - 207.5 CPU minutes at commit 6d1210e, above the CI budget of 100,
        so it cannot finish within an hour on 2 cores (CI time below).
    * - ``make coverage-large``
-     - Not run to its end. Its top-level part ran on commit ade6159
-       (above), but the unit runs of the large build and the report were
-       not reached, so the large build has no coverage figure. It needs
-       the small build's report of the same sources in ``build/coverage`` (``make coverage`` or ``make ci``) to find the
-       lines that only the large build has. That report and its own write
-       the SHA-256 of every file of ``rtl/`` when they run, not when the
-       testbenches were built, so a coverage file left from a build of
-       other sources is not detected by the comparison. Both reports
-       therefore rely on a run that removed the old files first, which
-       ``make coverage`` and ``make coverage-large`` do.
+     - Run outside CI on commit 36187e2 and not finished in the time
+       available, so the large build has no coverage figure. The small
+       build's ``make coverage`` ran first in the same tree (``make -j3
+       JOBS=3 test`` and ``make coverage-report``) and passed with 3,205
+       of 3,243 lines (98.8%), 1,848 of 1,886 branches (98.0%) and all
+       151 cover points. The steps of ``make coverage-large`` were then
+       run one by one. The instrumented large top was built by ``make
+       COVERAGE_LARGE_TOP=on build/top-large/jm_top_tb`` under the
+       machine's lock for large builds (37 minutes beside other work).
+       ``make -j3 JOBS=3 coverage-large-top COVERAGE_LARGE_LOCK=true``
+       ran the tests on that binary, the lock left out only so that the
+       build check, which found nothing to rebuild, did not wait behind
+       other large jobs. ``make test-array-large`` passed under the lock
+       (355 rows). The large-build unit files are those of the ``make
+       test`` run above, on the same commit and binaries, not a second
+       run by ``coverage-large-units``. When the time ran out 109 of the 122 tests other than ``mm_dr7_u8_mem`` had run, 108 passed and ``dma_load_beside_matmul`` failed as listed (Failing tests), and the other 13 had not finished.
+       The report (``make coverage-large-report``) was not run, so the
+       lines that only the large build reaches were not listed from it.
+       A merge of the unit files and the first 107 top-level tests, read
+       against the small build's own files, had 16 lines that only the
+       large build has (three in ``jm_acc_slice`` and 13 in
+       ``jm_colred_col``), all of them hit. That merge is not a figure of
+       the target.
+
+       The reference of the report is the small build's report, which
+       merges the unit testbenches of both builds. A line that a
+       large-build unit testbench reaches therefore has a point in the
+       reference, and the report lists as the large build's own only the
+       lines of the large top and the large array. A line of the large
+       build alone that no run hit is still listed, among the lines that
+       neither report hit. The report writes the SHA-256 of every file of
+       ``rtl/`` when it runs, not when the testbenches were built, so a
+       coverage file left from a build of other sources is not detected.
+       Both reports therefore rely on a run that removed the old files
+       first, which ``make coverage`` and ``make coverage-large`` do. The
+       run above started in a new worktree without coverage files.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
      - B in the scratchpad takes one line per K row, so the largest K that
        fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and

@@ -65,6 +65,8 @@ The large build's top-level tests were last run in full on commit
 figure on the large build). On commit ade6159, with the accumulator's
 read hold, 121 of the 122 tests other than `mm_dr7_u8_mem` passed and
 `dma_load_beside_matmul` failed as listed.
+On commit 36187e2 the same tests ran on the large top instrumented for
+coverage in `make coverage-large`, which had not finished in the time available (109 of the 122 tests other than `mm_dr7_u8_mem` had run, 108 passed and `dma_load_beside_matmul` failed as listed).
 `mm_dr7_u8_mem` passed on the large build at commit 471e8a8 in 591,910
 cycles (`doc/known_issues.rst`, Verification).
 `doc/known_issues.rst` lists every missing feature, every test that fails
@@ -152,7 +154,8 @@ The elaboration of the large top takes over 7 GB, so on a shared machine
 small-build top-level tests. `make coverage` runs `make test` and then
 `make coverage-report`, which needs the coverage files of a complete
 `make test`. The large build's array test and top-level
-tests run outside CI (`make test-array-large`, `make test-top-large`),
+tests and their coverage run outside CI (`make test-array-large`,
+`make test-top-large`, `make coverage-large`),
 because their build and runs take more than an hour, beyond CI's
 half-hour aim.
 `doc/known_issues.rst` gives the measured times of a CI run and of the
@@ -181,6 +184,7 @@ packages.
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56) and the range checks of the command processor (commit 424e0f4) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard has no result, because the out-of-memory killer of the shared machine stopped its detailed router twice, the large AXI master stopped at pin placement, and the other rows were not run in the time available (see Layout below). | `make pnr` |
 | Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 18 of the 20 unit and block netlists passed the X check, the PE array and the post-processor with its lanes do not fit in 5 GB (commit 471e8a8, `make gates-x`). `gemm_s8_s8` passed on the RTL top with nine units as netlists (`make gates-mixed`), and the top netlist itself has not been run (`make gates-top`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,198 of 3,236) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 6d1210e | `make coverage` in `.ci/run` |
+| Line and branch coverage of `rtl/` from the unit testbenches and the top-level tests of the large build | 90% of each | not measured, `make coverage-large` on commit 36187e2 did not finish in the time available (`doc/known_issues.rst`, Verification) | `make coverage-large`, outside CI |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes, and at most 100 CPU minutes so that 2 cores finish within an hour | not met. Passed in 2,846 s wall and 207.5 CPU minutes (11,103 s user, 1,349 s system) at commit 6d1210e, on the 8-core machine beside other work (load average 14 to 41). The mutants took 120 of those CPU minutes. `.ci/run` on 2 cores was not run to its end (`doc/known_issues.rst`, CI time). | `.ci/run` |
 
