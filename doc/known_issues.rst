@@ -790,29 +790,45 @@ Verification
      - 207.5 CPU minutes at commit 6d1210e, above the CI budget of 100,
        so it cannot finish within an hour on 2 cores (CI time below).
    * - ``make coverage-large``
-     - Run outside CI on commit 36187e2 and not finished in the time
-       available, so the large build has no coverage figure. The small
-       build's ``make coverage`` ran first in the same tree (``make -j3
-       JOBS=3 test`` and ``make coverage-report``) and passed with 3,205
-       of 3,243 lines (98.8%), 1,848 of 1,886 branches (98.0%) and all
-       151 cover points. The steps of ``make coverage-large`` were then
-       run one by one. The instrumented large top was built by ``make
+     - Run outside CI on commit 36187e2. The small build's ``make
+       coverage`` ran first in the same tree (``make -j3 JOBS=3 test`` and
+       ``make coverage-report``) and passed with 3,205 of 3,243 lines
+       (98.8%), 1,848 of 1,886 branches (98.0%) and all 151 cover points.
+       The large merge of 166 coverage files gave 3,186 of 3,234
+       lines (98.5%), 1,793 of 1,850 branches (96.9%) and 151 of
+       151 cover points, and the report passed its checks and the 90% targets. The README gives each unit.
+       121 of the 122 top-level tests other than ``mm_dr7_u8_mem`` passed,
+       and ``dma_load_beside_matmul`` failed as listed (Failing tests).
+       ``mm_dr7_u8_mem`` is left out, because K = 65,536 with operands in
+       memory takes hours on the instrumented top.
+
+       The steps of ``make coverage-large`` were run one by one to fit the
+       time available. The instrumented large top was built by ``make
        COVERAGE_LARGE_TOP=on build/top-large/jm_top_tb`` under the
        machine's lock for large builds (37 minutes beside other work).
-       ``make -j3 JOBS=3 coverage-large-top COVERAGE_LARGE_LOCK=true``
-       ran the tests on that binary, the lock left out only so that the
-       build check, which found nothing to rebuild, did not wait behind
-       other large jobs. ``make test-array-large`` passed under the lock
-       (355 rows). The large-build unit files are those of the ``make
-       test`` run above, on the same commit and binaries, not a second
-       run by ``coverage-large-units``. When the time ran out 109 of the 122 tests other than ``mm_dr7_u8_mem`` had run, 108 passed and ``dma_load_beside_matmul`` failed as listed (Failing tests), and the other 13 had not finished.
-       The report (``make coverage-large-report``) was not run, so the
-       lines that only the large build reaches were not listed from it.
-       A merge of the unit files and the first 107 top-level tests, read
-       against the small build's own files, had 16 lines that only the
-       large build has (three in ``jm_acc_slice`` and 13 in
-       ``jm_colred_col``), all of them hit. That merge is not a figure of
-       the target.
+       ``make -j3 JOBS=3 coverage-large-top COVERAGE_LARGE_LOCK=true`` ran
+       the tests on that binary, the lock left out only so that the build
+       check, which found nothing to rebuild, did not wait behind other
+       large jobs. ``make test-array-large`` passed under the lock (355
+       rows), and ``make coverage-large-report`` merged. The large-build
+       unit files are those of the ``make test`` run above, on the same
+       commit and binaries, not a second run by ``coverage-large-units``.
+       The run started in a new worktree without coverage files.
+
+       Read against the small build's own files (its unit runs, its
+       top-level tests and the runs without a build parameter, merged by
+       hand with ``verilator_coverage``), 16 lines exist only in the large
+       build: three in ``jm_acc_slice`` (operand pipes of the later chain links)
+       and 13 in ``jm_colred_col`` (``g_large_combine`` and
+       ``g_narrow``). The run hit all of them, so no line that only the
+       large build reaches is left unhit and no test was added. The report
+       itself finds 13 lines without a point in its reference, none of them
+       unhit. Of the 48 unhit lines of the large merge, 38 are unhit in
+       both builds (the function arms that return and the two-line scale
+       group of ``jm_feed_pick``, above), and the others are lines that
+       only the small build reaches: the split paths of ``jm_feed_wt`` for
+       the folded array and the ``fp8`` function of ``jm_acc_slice``,
+       which the large build never calls.
 
        The reference of the report is the small build's report, which
        merges the unit testbenches of both builds. A line that a
@@ -824,8 +840,7 @@ Verification
        ``rtl/`` when it runs, not when the testbenches were built, so a
        coverage file left from a build of other sources is not detected.
        Both reports therefore rely on a run that removed the old files
-       first, which ``make coverage`` and ``make coverage-large`` do. The
-       run above started in a new worktree without coverage files.
+       first, which ``make coverage`` and ``make coverage-large`` do.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
      - B in the scratchpad takes one line per K row, so the largest K that
        fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and

@@ -66,7 +66,7 @@ figure on the large build). On commit ade6159, with the accumulator's
 read hold, 121 of the 122 tests other than `mm_dr7_u8_mem` passed and
 `dma_load_beside_matmul` failed as listed.
 On commit 36187e2 the same tests ran on the large top instrumented for
-coverage in `make coverage-large`, which had not finished in the time available (109 of the 122 tests other than `mm_dr7_u8_mem` had run, 108 passed and `dma_load_beside_matmul` failed as listed).
+coverage in `make coverage-large`, where 121 of the 122 tests other than `mm_dr7_u8_mem` passed and `dma_load_beside_matmul` failed as listed.
 `mm_dr7_u8_mem` passed on the large build at commit 471e8a8 in 591,910
 cycles (`doc/known_issues.rst`, Verification).
 `doc/known_issues.rst` lists every missing feature, every test that fails
@@ -184,9 +184,31 @@ packages.
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56) and the range checks of the command processor (commit 424e0f4) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard has no result, because the out-of-memory killer of the shared machine stopped its detailed router twice, the large AXI master stopped at pin placement, and the other rows were not run in the time available (see Layout below). | `make pnr` |
 | Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 18 of the 20 unit and block netlists passed the X check, the PE array and the post-processor with its lanes do not fit in 5 GB (commit 471e8a8, `make gates-x`). `gemm_s8_s8` passed on the RTL top with nine units as netlists (`make gates-mixed`), and the top netlist itself has not been run (`make gates-top`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,198 of 3,236) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 6d1210e | `make coverage` in `.ci/run` |
-| Line and branch coverage of `rtl/` from the unit testbenches and the top-level tests of the large build | 90% of each | not measured, `make coverage-large` on commit 36187e2 did not finish in the time available (`doc/known_issues.rst`, Verification) | `make coverage-large`, outside CI |
+| Line and branch coverage of `rtl/` from the unit testbenches and the top-level tests of the large build | 90% of each | 98.5% of lines (3,186 of 3,234) and 96.9% of branches (1,793 of 1,850), 151 of 151 cover points hit, commit 36187e2, by unit below. `mm_dr7_u8_mem` is left out (`doc/known_issues.rst`, Verification) | `make coverage-large`, outside CI |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores | 30 minutes, and at most 100 CPU minutes so that 2 cores finish within an hour | not met. Passed in 2,846 s wall and 207.5 CPU minutes (11,103 s user, 1,349 s system) at commit 6d1210e, on the 8-core machine beside other work (load average 14 to 41). The mutants took 120 of those CPU minutes. `.ci/run` on 2 cores was not run to its end (`doc/known_issues.rst`, CI time). | `.ci/run` |
+
+Coverage of the large build by unit, from `make coverage-large` on commit
+36187e2 (lines and branches of `rtl/`, cover points of `dv/sva`):
+
+| Unit | Lines | Branches | Cover points |
+|---|---|---|---|
+| acc | 104 of 106 (98.1%) | 67 of 68 (98.5%) | 4 of 4 (100.0%) |
+| array | 56 of 56 (100.0%) | 57 of 57 (100.0%) | none |
+| axi | 35 of 35 (100.0%) | 32 of 32 (100.0%) | 1 of 1 (100.0%) |
+| cmd | 541 of 544 (99.4%) | 246 of 255 (96.5%) | 52 of 52 (100.0%) |
+| colred | 65 of 73 (89.0%) | 71 of 72 (98.6%) | none |
+| common | 200 of 200 (100.0%) | 88 of 88 (100.0%) | none |
+| dma | 292 of 292 (100.0%) | 200 of 202 (99.0%) | 12 of 12 (100.0%) |
+| feed | 288 of 300 (96.0%) | 181 of 194 (93.3%) | none |
+| mxu_top | 17 of 17 (100.0%) | none | none |
+| regs | 108 of 108 (100.0%) | 97 of 98 (99.0%) | none |
+| sb | 37 of 37 (100.0%) | 36 of 36 (100.0%) | 4 of 4 (100.0%) |
+| seq | 537 of 537 (100.0%) | 271 of 274 (98.9%) | 2 of 2 (100.0%) |
+| sfu | 266 of 266 (100.0%) | 147 of 147 (100.0%) | 55 of 55 (100.0%) |
+| spad | 73 of 73 (100.0%) | 46 of 46 (100.0%) | 21 of 21 (100.0%) |
+| vpu | 567 of 590 (96.1%) | 254 of 281 (90.4%) | none |
+| whole | 3,186 of 3,234 (98.5%) | 1,793 of 1,850 (96.9%) | 151 of 151 (100.0%) |
 
 The utilization figures are ACTIVE divided by CYCLES from the block's
 counters. `make synth` and `make perf` run outside CI. The large build
