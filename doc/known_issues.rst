@@ -828,16 +828,57 @@ Verification
      - 110.4 CPU minutes at commit 91635e4, above the CI budget of 100.
        On 2 cores the run took 55.7 minutes (CI time below).
    * - ``make coverage-large``
-     - Not run to its end. Its top-level part ran on commit ade6159
-       (above), but the unit runs of the large build and the report were
-       not reached, so the large build has no coverage figure. It needs
-       the small build's report of the same sources in ``build/coverage`` (``make coverage`` or ``make ci``) to find the
-       lines that only the large build has. That report and its own write
-       the SHA-256 of every file of ``rtl/`` when they run, not when the
-       testbenches were built, so a coverage file left from a build of
-       other sources is not detected by the comparison. Both reports
-       therefore rely on a run that removed the old files first, which
-       ``make coverage`` and ``make coverage-large`` do.
+     - Run outside CI on commit 36187e2. The small build's ``make
+       coverage`` ran first in the same tree (``make -j3 JOBS=3 test`` and
+       ``make coverage-report``) and passed with 3,205 of 3,243 lines
+       (98.8%), 1,848 of 1,886 branches (98.0%) and all 151 cover points.
+       The large merge of 166 coverage files gave 3,186 of 3,234
+       lines (98.5%), 1,793 of 1,850 branches (96.9%) and 151 of
+       151 cover points, and the report passed its checks and the 90% targets. The README gives each unit.
+       121 of the 122 top-level tests other than ``mm_dr7_u8_mem`` passed,
+       and ``dma_load_beside_matmul`` failed as listed (Failing tests).
+       ``mm_dr7_u8_mem`` is left out, because K = 65,536 with operands in
+       memory takes hours on the instrumented top.
+
+       The steps of ``make coverage-large`` were run one by one to fit the
+       time available. The instrumented large top was built by ``make
+       COVERAGE_LARGE_TOP=on build/top-large/jm_top_tb`` under the
+       machine's lock for large builds (37 minutes beside other work).
+       ``make -j3 JOBS=3 coverage-large-top COVERAGE_LARGE_LOCK=true`` ran
+       the tests on that binary, the lock left out only so that the build
+       check, which found nothing to rebuild, did not wait behind other
+       large jobs. ``make test-array-large`` passed under the lock (355
+       rows), and ``make coverage-large-report`` merged. The large-build
+       unit files are those of the ``make test`` run above, on the same
+       commit and binaries, not a second run by ``coverage-large-units``.
+       The run started in a new worktree without coverage files.
+
+       Read against the small build's own files (its unit runs, its
+       top-level tests and the runs without a build parameter, merged by
+       hand with ``verilator_coverage``), 16 lines exist only in the large
+       build: three in ``jm_acc_slice`` (operand pipes of the later chain links)
+       and 13 in ``jm_colred_col`` (``g_large_combine`` and
+       ``g_narrow``). The run hit all of them, so no line that only the
+       large build reaches is left unhit and no test was added. The report
+       itself finds 13 lines without a point in its reference, none of them
+       unhit. Of the 48 unhit lines of the large merge, 38 are unhit in
+       both builds (the function arms that return and the two-line scale
+       group of ``jm_feed_pick``, above), and the others are lines that
+       only the small build reaches: the split paths of ``jm_feed_wt`` for
+       the folded array and the ``fp8`` function of ``jm_acc_slice``,
+       which the large build never calls.
+
+       The reference of the report is the small build's report, which
+       merges the unit testbenches of both builds. A line that a
+       large-build unit testbench reaches therefore has a point in the
+       reference, and the report lists as the large build's own only the
+       lines of the large top and the large array. A line of the large
+       build alone that no run hit is still listed, among the lines that
+       neither report hit. The report writes the SHA-256 of every file of
+       ``rtl/`` when it runs, not when the testbenches were built, so a
+       coverage file left from a build of other sources is not detected.
+       Both reports therefore rely on a run that removed the old files
+       first, which ``make coverage`` and ``make coverage-large`` do.
    * - INT8 sums at K = 65,536 with operands in the scratchpad
      - B in the scratchpad takes one line per K row, so the largest K that
        fits is 7,936 on the small build. ``mm_dr7_u8_mem`` and

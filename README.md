@@ -65,6 +65,8 @@ The large build's top-level tests were last run in full on commit
 figure on the large build). On commit ade6159, with the accumulator's
 read hold, 121 of the 122 tests other than `mm_dr7_u8_mem` passed and
 `dma_load_beside_matmul` failed as listed.
+On commit 36187e2 the same tests ran on the large top instrumented for
+coverage in `make coverage-large`, where 121 of the 122 tests other than `mm_dr7_u8_mem` passed and `dma_load_beside_matmul` failed as listed.
 `mm_dr7_u8_mem` passed on the large build at commit 471e8a8 in 591,910
 cycles (`doc/known_issues.rst`, Verification).
 `doc/known_issues.rst` lists every missing feature, every test that fails
@@ -164,7 +166,8 @@ The elaboration of the large top takes over 7 GB, so on a shared machine
 small-build top-level tests. `make coverage` runs `make test` and then
 `make coverage-report`, which needs the coverage files of a complete
 `make test`. The large build's array test and top-level
-tests run outside CI (`make test-array-large`, `make test-top-large`),
+tests and their coverage run outside CI (`make test-array-large`,
+`make test-top-large`, `make coverage-large`),
 because their build and runs take more than an hour, beyond CI's
 half-hour aim.
 `doc/known_issues.rst` gives the measured times of a CI run and of the
@@ -193,8 +196,31 @@ packages.
 | Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56) and the range checks of the command processor (commit 424e0f4) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard has no result, because the out-of-memory killer of the shared machine stopped its detailed router twice, the large AXI master stopped at pin placement, and the other rows were not run in the time available (see Layout below). | `make pnr` |
 | Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 20 of the 22 unit and block netlists passed the X check (netlists of commit 36187e2 for the feeder and of unchanged RTL for the rest, `make gates-x`). The Icarus compile of the PE array was stopped by the 45-minute time-out at 5.8 GB, and the post-processor with its lanes, put at about 13 GB, was not run with more than 5 GB. `gemm_s8_s8` passed on the RTL top with every unit but the PE array as netlists, the lanes as RTL, in four builds (`make gates-mixed`). The top netlist of commit 36187e2 (2,633,193 cells) does not build in Verilator within 20 GB (killed at 20.4 GB, `make gates-top`), and the largest one that fits, the top netlist with the PE array and the lanes as RTL (1,099,881 cells, 11.4 GB), passed `gemm_s8_s8` in 50,085 cycles (`make gates-part`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,205 of 3,243) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 91635e4 | `make coverage` in `.ci/run` |
+| Line and branch coverage of `rtl/` from the unit testbenches and the top-level tests of the large build | 90% of each | 98.5% of lines (3,186 of 3,234) and 96.9% of branches (1,793 of 1,850), 151 of 151 cover points hit, commit 36187e2, by unit below. `mm_dr7_u8_mem` is left out (`doc/known_issues.rst`, Verification) | `make coverage-large`, outside CI |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending, in the `.ci/run` of commit 91635e4 (40.7 CPU minutes for the rows) | `make mutants` |
 | `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, and at most 100 CPU minutes so that 2 cores finish within an hour | 2 cores: passed in 3,340 s (55.7 minutes) with 110.4 CPU minutes (6,223 s user, 402 s system) at commit 91635e4, run as `taskset -c 0,1 ./.ci/run` beside other work on the remaining six cores. The CPU figure misses the 100 minutes by 10.4. 8 cores: not run on the final commit, the last run (commit 6d1210e, 207.5 CPU minutes) took 2,846 s. Per target and what takes the time: `doc/known_issues.rst`, CI time. | `.ci/run` |
+
+Coverage of the large build by unit, from `make coverage-large` on commit
+36187e2 (lines and branches of `rtl/`, cover points of `dv/sva`):
+
+| Unit | Lines | Branches | Cover points |
+|---|---|---|---|
+| acc | 104 of 106 (98.1%) | 67 of 68 (98.5%) | 4 of 4 (100.0%) |
+| array | 56 of 56 (100.0%) | 57 of 57 (100.0%) | none |
+| axi | 35 of 35 (100.0%) | 32 of 32 (100.0%) | 1 of 1 (100.0%) |
+| cmd | 541 of 544 (99.4%) | 246 of 255 (96.5%) | 52 of 52 (100.0%) |
+| colred | 65 of 73 (89.0%) | 71 of 72 (98.6%) | none |
+| common | 200 of 200 (100.0%) | 88 of 88 (100.0%) | none |
+| dma | 292 of 292 (100.0%) | 200 of 202 (99.0%) | 12 of 12 (100.0%) |
+| feed | 288 of 300 (96.0%) | 181 of 194 (93.3%) | none |
+| mxu_top | 17 of 17 (100.0%) | none | none |
+| regs | 108 of 108 (100.0%) | 97 of 98 (99.0%) | none |
+| sb | 37 of 37 (100.0%) | 36 of 36 (100.0%) | 4 of 4 (100.0%) |
+| seq | 537 of 537 (100.0%) | 271 of 274 (98.9%) | 2 of 2 (100.0%) |
+| sfu | 266 of 266 (100.0%) | 147 of 147 (100.0%) | 55 of 55 (100.0%) |
+| spad | 73 of 73 (100.0%) | 46 of 46 (100.0%) | 21 of 21 (100.0%) |
+| vpu | 567 of 590 (96.1%) | 254 of 281 (90.4%) | none |
+| whole | 3,186 of 3,234 (98.5%) | 1,793 of 1,850 (96.9%) | 151 of 151 (100.0%) |
 
 The utilization figures are ACTIVE divided by CYCLES from the block's
 counters. `make synth` and `make perf` run outside CI. The large build
