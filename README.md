@@ -224,7 +224,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `dma_agen_rd` | DMA: read address generator | f813bef | 5,117 | 0.460 | 0.067 | 0.785 | 0.037 | 2.9 GB, 18 min | pass |
 | `dma_agen_wr` | DMA: write address generator | 4ae8796 | 4,936 | 0.413 | 0.066 | 0.830 | 0.037 | 2.5 GB, 15 min | pass |
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
-| `dma_wr_pack` | DMA: write data packing | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_wr_pack` | DMA: write data packing | e88ea57 | 7,275 | 0.445 | 0.071 | 0.768 | 0.034 | 3.5 GB, 32 min | pass |
 | `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run, 91,894 cells in the flow's synthesis, past 40,000, and it has no parameter for a reduced size |
 | `cmd_fetch` | command processor: fetch | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run in the time available |
