@@ -597,9 +597,11 @@ no result.
        GB, the second in its second pass at 5.9 GB with 2,916 violations
        left at 60% of the pass. The global-route report gives a worst
        setup slack of 0.217 ns and a worst hold slack of 0.023 ns with
-       estimated parasitics. A third attempt waits for the machine to
-       have no other large job, and it did not get that turn in the time
-       available.
+       estimated parasitics. The third attempt is laid out only while no
+       other large job runs on the machine. It waited for that turn twice
+       for 15 minutes (from commits 4ae8796 and 40ba42f), while other
+       large builds and simulations held the turn, and was not started in
+       the time available.
    * - ``dma_intake``
      - No result. The first attempt (commit f813bef, ``make
        pnr-dma_intake``, 13,074 cells, 4 threads) passed global routing,
