@@ -630,8 +630,8 @@ no result.
        post-processor and the special-function lane without a commit in
        the README (Layout)
      - Not run in the time available. The rows are laid out one at a time
-       in the order of ``syn/pnr.mk``, and each small row took 15 to 18
-       minutes on the shared machine at a load average near 30.
+       in the order of ``syn/pnr.mk``, and each small row took 15 to 32
+       minutes on the shared machine at a load average of 10 to 32.
    * - ``dma_wr_buf``
      - Not run. The write burst buffer of the DMA is 91,894 cells in the
        flow's synthesis (commit f813bef), past 40,000. Its storage is
