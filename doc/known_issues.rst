@@ -618,20 +618,16 @@ no result.
        gives about 394 um, and that second attempt was not run in the
        time available, because it waits for the machine to have no other
        large job.
-   * - ``seq``, ``seq_large``, ``dma_rd_pack``, ``cmd_fetch``, ``cmd_decode``, ``feed_reader``, ``feed_wtcol``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
-     - Not run in the time available. These rows are above about 8,000
-       cells or 5 GB and are laid out only while no other large job runs
-       on the shared machine, which other builds held for most of the
-       time. The sequencer (35,611 cells), ``cmd_fetch`` (31,317),
-       ``cmd_decode`` (45,835), ``feed_wtcol`` (36,045), ``spad``
-       (52,722), ``pe_col`` (about 37,600) and ``acc_slice_large``
-       (32,891) need an hour or more each.
-   * - The other rows of the command processor, the feeder, the
-       post-processor and the special-function lane without a commit in
-       the README (Layout)
-     - Not run in the time available. The rows are laid out one at a time
-       in the order of ``syn/pnr.mk``, and each small row took 15 to 32
-       minutes on the shared machine at a load average of 10 to 32.
+   * - ``seq``, ``seq_large``, ``dma_rd_pack``, the rows of the command processor other than ``cmd_ranges`` and ``cmd_control``, those of the feeder other than ``feed_tpose``, those of the post-processor other than ``vpu_src``, those of the special-function lane other than ``cordic_stage``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+     - Not run in the time available. The rows are laid out one at a
+       time in the order of ``syn/pnr.mk``, and each small row took 15 to
+       32 minutes on the shared machine at a load average of 10 to 32.
+       Rows above about 8,000 cells or 5 GB are laid out only while no
+       other large job runs, and other large builds and simulations held
+       that turn for most of the time. The sequencer (35,611 cells),
+       ``cmd_fetch`` (31,317), ``cmd_decode`` (45,835), ``feed_wtcol``
+       (36,045), ``spad`` (52,722), ``pe_col`` (about 37,600) and
+       ``acc_slice_large`` (32,891) need an hour or more each.
    * - ``dma_wr_buf``
      - Not run. The write burst buffer of the DMA is 91,894 cells in the
        flow's synthesis (commit f813bef), past 40,000. Its storage is
