@@ -618,7 +618,7 @@ no result.
        gives about 394 um, and that second attempt was not run in the
        time available, because it waits for the machine to have no other
        large job.
-   * - ``seq``, ``seq_large``, ``dma_rd_pack``, the rows of the command processor other than ``cmd_ranges`` and ``cmd_control``, those of the feeder other than ``feed_tpose``, those of the post-processor other than ``vpu_src``, those of the special-function lane other than ``cordic_stage``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+   * - ``seq``, ``seq_large``, ``dma_rd_pack``, the rows of the command processor other than ``cmd_ranges``, ``cmd_control`` and ``cmd_write``, those of the feeder other than ``feed_tpose``, those of the post-processor other than ``vpu_src``, those of the special-function lane other than ``cordic_stage``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
      - Not run in the time available. The rows are laid out one at a
        time in the order of ``syn/pnr.mk``, and each small row took 15 to
        32 minutes on the shared machine at a load average of 10 to 32.
