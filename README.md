@@ -215,7 +215,7 @@ minimum input delay was 0, and have not been laid out again since.
 | Row | What it is | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Peak memory, wall time | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `regs` | registers, whole | 0d4ca56 | 5,695 | 0.868 | 0.062 | 1.257 | 0.035 | 3.9 GB, 29 min | pass |
-| `sb` | scoreboard, whole (26 entries, 7 release ports) | 2dadc00 |  |  |  |  |  | 5.9 GB, 34 min | no result, the detailed router was stopped by the out-of-memory killer in both attempts |
+| `sb` | scoreboard, whole (26 entries, 7 release ports) | 2dadc00 |  |  |  |  |  | 5.9 GB, 34 min | no result, the detailed router was stopped by the out-of-memory killer in both attempts, and the third attempt, which runs only without other large jobs on the machine, did not get that turn in the time available |
 | `axi_mst` | AXI master, whole, small build | fdf587b | 5,389 | 0.798 | 0.051 | 0.931 | 0.049 | 2.7 GB, 28 min | pass |
 | `axi_mst_large` | AXI master, whole, large build | da4cbf4 | 12,936 before layout |  |  |  |  | 0.3 GB, 11 min | fail, the flow stopped at pin placement: 3,702 pins do not fit around the die of 40% utilization. The second attempt, at 20% (`syn/pnr.mk`), was not run in the time available |
 | `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run in the time available: 35,611 cells, more than an hour of flow on the shared machine |
