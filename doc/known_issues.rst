@@ -605,7 +605,7 @@ no result.
    * - ``dma_intake``
      - No result. The first attempt (commit f813bef, ``make
        pnr-dma_intake``, 13,074 cells, 4 threads) passed global routing,
-       and the out-of-memory killer stopped the detailed router at 4.8 GB
+       and the out-of-memory killer stopped the detailed router at 4.6 GB
        at 70% of its first pass, with 955 violations open, while other
        jobs held 17 to 19 GB of the machine. The second attempt waits for
        the machine to have no other large job, like the scoreboard.
@@ -618,7 +618,7 @@ no result.
        gives about 394 um, and that second attempt was not run in the
        time available, because it waits for the machine to have no other
        large job.
-   * - ``seq``, ``seq_large``, ``dma_rd_pack``, the rows of the command processor other than ``cmd_ranges``, ``cmd_control`` and ``cmd_write``, those of the feeder other than ``feed_tpose``, those of the post-processor other than ``vpu_src``, those of the special-function lane other than ``cordic_stage``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+   * - ``seq``, ``seq_large``, ``dma_rd_pack``, the rows of the command processor other than ``cmd_ranges``, ``cmd_control``, ``cmd_write`` and ``cmd_retire``, those of the feeder other than ``feed_tpose``, those of the post-processor other than ``vpu_src``, those of the special-function lane other than ``cordic_stage``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
      - Not run in the time available. The rows are laid out one at a
        time in the order of ``syn/pnr.mk``, and each small row took 15 to
        32 minutes on the shared machine at a load average of 10 to 32.

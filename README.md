@@ -178,7 +178,7 @@ packages.
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | missed, -0.012 ns at commit 3c2caa6, on the feeder's weight-loaded event into the sequencer's release counter, not fixed yet (`doc/known_issues.rst`, Timing) | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | missed, -0.0005 ns at commit 3c2caa6, on the DMA's completion port into the stop point of the command processor. Commit 89bdeb4 removes the chain of comparisons behind that port and has not been timed in a top (`doc/known_issues.rst`, Timing). | `make synth` |
-| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56), the range checks of the command processor (commit 424e0f4) three parts of the DMA (the read and write address generators and the write data packing, commits f813bef to e88ea57) and the control and record writes of the command processor (commits e24e178 and c41bc5c) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard and the DMA's descriptor intake have no result, because the out-of-memory killer of the shared machine stopped their detailed routers, the large AXI master stopped at pin placement, two parts past 40,000 cells have no reduced size, and the other rows were not run in the time available (see Layout below). | `make pnr` |
+| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56), the range checks of the command processor (commit 424e0f4) three parts of the DMA (the read and write address generators and the write data packing, commits f813bef to e88ea57) and the control, record writes and retirement of the command processor (commits e24e178, c41bc5c and 786f765) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard and the DMA's descriptor intake have no result, because the out-of-memory killer of the shared machine stopped their detailed routers, the large AXI master stopped at pin placement, two parts past 40,000 cells have no reduced size, and the other rows were not run in the time available (see Layout below). | `make pnr` |
 | Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 18 of the 20 unit and block netlists passed the X check, the PE array and the post-processor with its lanes do not fit in 5 GB (commit 471e8a8, `make gates-x`). `gemm_s8_s8` passed on the RTL top with nine units as netlists (`make gates-mixed`), and the top netlist itself has not been run (`make gates-top`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,198 of 3,236) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 6d1210e | `make coverage` in `.ci/run` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending. The proofs pass at commit f98d504 (`make mutants-equiv`), and the kills come from runs on earlier commits listed in `doc/known_issues.rst`. | `make mutants` |
@@ -220,7 +220,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `axi_mst_large` | AXI master, whole, large build | da4cbf4 | 12,936 before layout |  |  |  |  | 0.3 GB, 11 min | fail, the flow stopped at pin placement: 3,702 pins do not fit around the die of 40% utilization. The second attempt, at 20% (`syn/pnr.mk`), was not run in the time available |
 | `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run in the time available: 35,611 cells, more than an hour of flow on the shared machine |
 | `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run in the time available: 34,150 cells, more than an hour of flow on the shared machine |
-| `dma_intake` | DMA: descriptor intake (one of two) | f813bef | 13,074 before layout |  |  |  |  | 4.8 GB, 28 min | no result, the out-of-memory killer stopped the detailed router while other jobs filled the machine, and the second attempt did not get a turn without other large jobs in the time available |
+| `dma_intake` | DMA: descriptor intake (one of two) | f813bef | 13,074 before layout |  |  |  |  | 4.6 GB, 28 min | no result, the out-of-memory killer stopped the detailed router while other jobs filled the machine, and the second attempt did not get a turn without other large jobs in the time available |
 | `dma_agen_rd` | DMA: read address generator | f813bef | 5,117 | 0.460 | 0.067 | 0.785 | 0.037 | 2.9 GB, 18 min | pass |
 | `dma_agen_wr` | DMA: write address generator | 4ae8796 | 4,936 | 0.413 | 0.066 | 0.830 | 0.037 | 2.5 GB, 15 min | pass |
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
@@ -230,7 +230,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_control` | command processor: control | e24e178 | 9,875 | 0.406 | 0.078 | 0.754 | 0.033 | 3.7 GB, 19 min | pass |
 | `cmd_write` | command processor: record writes | c41bc5c | 4,963 | 0.549 | 0.069 | 0.960 | 0.049 | 2.6 GB, 13 min | pass |
-| `cmd_retire` | command processor: retirement | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_retire` | command processor: retirement | 786f765 | 6,562 | 0.570 | 0.082 | 0.827 | 0.038 | 3.4 GB, 22 min | pass |
 | `cmd_ranges` | command processor: range checks | 424e0f4 | 1,836 | 0.668 | 0.072 | 0.990 | 0.051 | 1.9 GB, 16 min | pass |
 | `cmd_queue` | command processor: DMA queue (one of three engine queues) | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_walk` | feeder: one of three walkers | not run |  |  |  |  |  |  | not run in the time available |
