@@ -603,13 +603,15 @@ no result.
        GB, the second in its second pass at 5.9 GB with 2,916 violations
        left at 60% of the pass. The global-route report gives a worst
        setup slack of 0.217 ns and a worst hold slack of 0.023 ns with
-       estimated parasitics. A third attempt waits for the machine to
-       have no other large job, and it did not get that turn in the time
-       available.
+       estimated parasitics. The third attempt is laid out only while no
+       other large job runs on the machine. It waited for that turn twice
+       for 15 minutes (from commits 4ae8796 and 40ba42f), while other
+       large builds and simulations held the turn, and was not started in
+       the time available.
    * - ``dma_intake``
      - No result. The first attempt (commit f813bef, ``make
        pnr-dma_intake``, 13,074 cells, 4 threads) passed global routing,
-       and the out-of-memory killer stopped the detailed router at 4.8 GB
+       and the out-of-memory killer stopped the detailed router at 4.6 GB
        at 70% of its first pass, with 955 violations open, while other
        jobs held 17 to 19 GB of the machine. The second attempt waits for
        the machine to have no other large job, like the scoreboard.
@@ -622,20 +624,16 @@ no result.
        gives about 394 um, and that second attempt was not run in the
        time available, because it waits for the machine to have no other
        large job.
-   * - ``seq``, ``seq_large``, ``dma_rd_pack``, ``cmd_fetch``, ``cmd_decode``, ``feed_reader``, ``feed_wtcol``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
-     - Not run in the time available. These rows are above about 8,000
-       cells or 5 GB and are laid out only while no other large job runs
-       on the shared machine, which other builds held for most of the
-       time. The sequencer (35,611 cells), ``cmd_fetch`` (31,317),
-       ``cmd_decode`` (45,835), ``feed_wtcol`` (36,045), ``spad``
-       (52,722), ``pe_col`` (about 37,600) and ``acc_slice_large``
-       (32,891) need an hour or more each.
-   * - The other rows of the command processor, the feeder, the
-       post-processor and the special-function lane without a commit in
-       the README (Layout)
-     - Not run in the time available. The rows are laid out one at a time
-       in the order of ``syn/pnr.mk``, and each small row took 15 to 18
-       minutes on the shared machine at a load average near 30.
+   * - ``seq``, ``seq_large``, ``dma_rd_pack``, the rows of the command processor other than ``cmd_ranges``, ``cmd_control``, ``cmd_write`` and ``cmd_retire``, those of the feeder other than ``feed_tpose``, those of the post-processor other than ``vpu_src``, those of the special-function lane other than ``cordic_stage``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+     - Not run in the time available. The rows are laid out one at a
+       time in the order of ``syn/pnr.mk``, and each small row took 15 to
+       32 minutes on the shared machine at a load average of 10 to 32.
+       Rows above about 8,000 cells or 5 GB are laid out only while no
+       other large job runs, and other large builds and simulations held
+       that turn for most of the time. The sequencer (35,611 cells),
+       ``cmd_fetch`` (31,317), ``cmd_decode`` (45,835), ``feed_wtcol``
+       (36,045), ``spad`` (52,722), ``pe_col`` (about 37,600) and
+       ``acc_slice_large`` (32,891) need an hour or more each.
    * - ``dma_wr_buf``
      - Not run. The write burst buffer of the DMA is 91,894 cells in the
        flow's synthesis (commit f813bef), past 40,000. Its storage is

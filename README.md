@@ -193,7 +193,7 @@ packages.
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | met, 0.250 ns at commit 36187e2, on the command processor's status path, blocks as timing models (`syn/README.rst`, Results) | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | met, 0.246 ns at commit 36187e2, on the command processor's status path, blocks as timing models (`syn/README.rst`, Results) | `make synth` |
-| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56) and the range checks of the command processor (commit 424e0f4) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard has no result, because the out-of-memory killer of the shared machine stopped its detailed router twice, the large AXI master stopped at pin placement, and the other rows were not run in the time available (see Layout below). | `make pnr` |
+| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56), the range checks of the command processor (commit 424e0f4) three parts of the DMA (the read and write address generators and the write data packing, commits f813bef to e88ea57) and the control, record writes and retirement of the command processor (commits e24e178, c41bc5c and 786f765) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard and the DMA's descriptor intake have no result, because the out-of-memory killer of the shared machine stopped their detailed routers, the large AXI master stopped at pin placement, two parts past 40,000 cells have no reduced size, and the other rows were not run in the time available (see Layout below). | `make pnr` |
 | Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 20 of the 22 unit and block netlists passed the X check (netlists of commit 36187e2 for the feeder and of unchanged RTL for the rest, `make gates-x`). The Icarus compile of the PE array was stopped by the 45-minute time-out at 5.8 GB, and the post-processor with its lanes, put at about 13 GB, was not run with more than 5 GB. `gemm_s8_s8` passed on the RTL top with every unit but the PE array as netlists, the lanes as RTL, in four builds (`make gates-mixed`). The top netlist of commit 36187e2 (2,633,193 cells) does not build in Verilator within 20 GB (killed at 20.4 GB, `make gates-top`), and the largest one that fits, the top netlist with the PE array and the lanes as RTL (1,099,881 cells, 11.4 GB), passed `gemm_s8_s8` in 50,085 cycles (`make gates-part`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,205 of 3,243) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 91635e4 | `make coverage` in `.ci/run` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the top-level tests of the large build | 90% of each | 98.5% of lines (3,186 of 3,234) and 96.9% of branches (1,793 of 1,850), 151 of 151 cover points hit, commit 36187e2, by unit below. `mm_dr7_u8_mem` is left out (`doc/known_issues.rst`, Verification) | `make coverage-large`, outside CI |
@@ -253,22 +253,22 @@ minimum input delay was 0, and have not been laid out again since.
 | Row | What it is | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Peak memory, wall time | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `regs` | registers, whole | 0d4ca56 | 5,695 | 0.868 | 0.062 | 1.257 | 0.035 | 3.9 GB, 29 min | pass |
-| `sb` | scoreboard, whole (26 entries, 7 release ports) | 2dadc00 |  |  |  |  |  | 5.9 GB, 34 min | no result, the detailed router was stopped by the out-of-memory killer in both attempts |
+| `sb` | scoreboard, whole (26 entries, 7 release ports) | 2dadc00 |  |  |  |  |  | 5.9 GB, 34 min | no result, the detailed router was stopped by the out-of-memory killer in both attempts, and the third attempt, which runs only without other large jobs on the machine, did not get that turn in the time available |
 | `axi_mst` | AXI master, whole, small build | fdf587b | 5,389 | 0.798 | 0.051 | 0.931 | 0.049 | 2.7 GB, 28 min | pass |
 | `axi_mst_large` | AXI master, whole, large build | da4cbf4 | 12,936 before layout |  |  |  |  | 0.3 GB, 11 min | fail, the flow stopped at pin placement: 3,702 pins do not fit around the die of 40% utilization. The second attempt, at 20% (`syn/pnr.mk`), was not run in the time available |
 | `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run in the time available: 35,611 cells, more than an hour of flow on the shared machine |
 | `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run in the time available: 34,150 cells, more than an hour of flow on the shared machine |
-| `dma_intake` | DMA: descriptor intake (one of two) | f813bef | 13,074 before layout |  |  |  |  | 4.8 GB, 28 min | no result, the out-of-memory killer stopped the detailed router while other jobs filled the machine, and the second attempt did not get a turn without other large jobs in the time available |
+| `dma_intake` | DMA: descriptor intake (one of two) | f813bef | 13,074 before layout |  |  |  |  | 4.6 GB, 28 min | no result, the out-of-memory killer stopped the detailed router while other jobs filled the machine, and the second attempt did not get a turn without other large jobs in the time available |
 | `dma_agen_rd` | DMA: read address generator | f813bef | 5,117 | 0.460 | 0.067 | 0.785 | 0.037 | 2.9 GB, 18 min | pass |
 | `dma_agen_wr` | DMA: write address generator | 4ae8796 | 4,936 | 0.413 | 0.066 | 0.830 | 0.037 | 2.5 GB, 15 min | pass |
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
-| `dma_wr_pack` | DMA: write data packing | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_wr_pack` | DMA: write data packing | e88ea57 | 7,275 | 0.445 | 0.071 | 0.768 | 0.034 | 3.5 GB, 32 min | pass |
 | `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run, 91,894 cells in the flow's synthesis, past 40,000, and it has no parameter for a reduced size |
 | `cmd_fetch` | command processor: fetch | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run in the time available |
-| `cmd_control` | command processor: control | not run |  |  |  |  |  |  | not run in the time available |
-| `cmd_write` | command processor: record writes | not run |  |  |  |  |  |  | not run in the time available |
-| `cmd_retire` | command processor: retirement | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_control` | command processor: control | e24e178 | 9,875 | 0.406 | 0.078 | 0.754 | 0.033 | 3.7 GB, 19 min | pass |
+| `cmd_write` | command processor: record writes | c41bc5c | 4,963 | 0.549 | 0.069 | 0.960 | 0.049 | 2.6 GB, 13 min | pass |
+| `cmd_retire` | command processor: retirement | 786f765 | 6,562 | 0.570 | 0.082 | 0.827 | 0.038 | 3.4 GB, 22 min | pass |
 | `cmd_ranges` | command processor: range checks | 424e0f4 | 1,836 | 0.668 | 0.072 | 0.990 | 0.051 | 1.9 GB, 16 min | pass |
 | `cmd_queue` | command processor: DMA queue (one of three engine queues) | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_walk` | feeder: one of three walkers | not run |  |  |  |  |  |  | not run in the time available |
