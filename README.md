@@ -171,7 +171,15 @@ tests and their coverage run outside CI (`make test-array-large`,
 because their build and runs take more than an hour, beyond CI's
 half-hour aim.
 `doc/known_issues.rst` gives the measured times of a CI run and of the
-large-build top-level tests beside it.
+large-build top-level tests beside it. The large build's top-level tests
+last ran at commit 36187e2, on the instrumented top of `make
+coverage-large`: 121 of the 122 tests other than `mm_dr7_u8_mem` passed,
+and `dma_load_beside_matmul` failed as listed in
+`dv/tests/known_failures.txt`. `mm_dr7_u8_mem` last passed on the large
+build at commit 471e8a8. The six tests added after 36187e2
+(`pp_in_place`, `dma_overlap_rows`, `pp_rate_normalize`,
+`pp_rate_reduce`, `cmd_rate_records`, `cmd_rate_fences`) have run on the
+small build only.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang and
 Verible, as installed on the flow machines. `.ci/run` installs the Debian
