@@ -5,25 +5,11 @@
 
 namespace jm {
 
-namespace {
-
-void fixed_latency(Tb& tb, uint32_t latency) {
-  tb.axi.cfg.min_latency = latency;
-  tb.axi.cfg.max_latency = latency;
-  tb.axi.cfg.arready_rate = 1.0;
-  tb.axi.cfg.awready_rate = 1.0;
-  tb.axi.cfg.wready_rate = 1.0;
-  tb.axi.cfg.rvalid_rate = 1.0;
-  tb.axi.cfg.bvalid_rate = 1.0;
-}
-
-}  // namespace
-
 // A load and a store of 1,024 one-line rows, one burst per row, side by side at 400 cycles of
 // latency. The master must hold 64 reads and 32 writes outstanding in the same cycle.
 JM_TEST(cover_reads_writes_at_limit) {
   start_engine(tb);
-  fixed_latency(tb, 400);
+  steady_memory(tb, 400);
   MmSpace space(tb);
   uint32_t line = tb.cfg.line_bytes;
   uint32_t rows = 1024;

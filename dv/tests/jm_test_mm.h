@@ -76,6 +76,13 @@ void mm_wait(Tb& tb, uint64_t max_cycles);
 // run and compare, with the model executing the full matmul set
 void mm_run(Tb& tb, const std::vector<Cmd>& ring, uint64_t work);
 
+// busy cycles of one ring, checked against the model
+inline uint64_t busy_cycles(Tb& tb, const std::vector<Cmd>& ring, uint64_t work) {
+  uint64_t before = tb.read_counter(reg::kCyclesLo);
+  mm_run(tb, ring, work);
+  return tb.read_counter(reg::kCyclesLo) - before;
+}
+
 std::string mm_text(const MmShape& shape);
 
 MmShape mm_shape(uint8_t flags, uint8_t a_fmt, uint8_t b_fmt, uint32_t m, uint32_t n, uint32_t k);

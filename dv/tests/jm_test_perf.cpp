@@ -139,14 +139,8 @@ double measure_spad(Flow& flow, const PerfShape& s) {
 
 // A, B and C in memory behind a fixed read and write latency, with no other backpressure
 double measure_memory(Tb& tb, const PerfShape& s, uint32_t latency, const std::string& name) {
-  tb.axi.cfg.min_latency = latency;
-  tb.axi.cfg.max_latency = latency;
+  steady_memory(tb, latency);
   tb.axi.cfg.reorder = false;
-  tb.axi.cfg.arready_rate = 1.0;
-  tb.axi.cfg.awready_rate = 1.0;
-  tb.axi.cfg.wready_rate = 1.0;
-  tb.axi.cfg.rvalid_rate = 1.0;
-  tb.axi.cfg.bvalid_rate = 1.0;
 
   // the whole scratchpad stages operands, less the 1 KiB that the size field cannot express
   uint32_t staging_kib = std::min<uint32_t>(tb.cfg.spad_bytes / 1024, 1023);

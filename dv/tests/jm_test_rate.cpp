@@ -8,33 +8,6 @@
 
 namespace jm {
 
-namespace {
-
-std::string ratio(double value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "%.3f", value);
-  return text;
-}
-
-void steady_memory(Tb& tb, uint32_t latency) {
-  tb.axi.cfg.min_latency = latency;
-  tb.axi.cfg.max_latency = latency;
-  tb.axi.cfg.arready_rate = 1.0;
-  tb.axi.cfg.awready_rate = 1.0;
-  tb.axi.cfg.wready_rate = 1.0;
-  tb.axi.cfg.rvalid_rate = 1.0;
-  tb.axi.cfg.bvalid_rate = 1.0;
-}
-
-// busy cycles of one ring, checked against the model
-uint64_t busy_cycles(Tb& tb, const std::vector<Cmd>& ring, uint64_t work) {
-  uint64_t before = tb.read_counter(reg::kCyclesLo);
-  mm_run(tb, ring, work);
-  return tb.read_counter(reg::kCyclesLo) - before;
-}
-
-}  // namespace
-
 // A load and an independent matmul in the scratchpad, alone and then together in both orders.
 // Together they must take at most the longer one alone plus a quarter of the shorter one.
 JM_TEST(conc_load_matmul_overlap) {

@@ -13,28 +13,6 @@ constexpr uint32_t kBeatsPerRow = 8;
 constexpr uint32_t kShortRows = 32;
 constexpr uint32_t kLongRows = 128;
 
-std::string ratio(double value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "%.3f", value);
-  return text;
-}
-
-void steady_memory(Tb& tb, uint32_t latency) {
-  tb.axi.cfg.min_latency = latency;
-  tb.axi.cfg.max_latency = latency;
-  tb.axi.cfg.arready_rate = 1.0;
-  tb.axi.cfg.awready_rate = 1.0;
-  tb.axi.cfg.wready_rate = 1.0;
-  tb.axi.cfg.rvalid_rate = 1.0;
-  tb.axi.cfg.bvalid_rate = 1.0;
-}
-
-uint64_t busy_cycles(Tb& tb, const std::vector<Cmd>& ring, uint64_t work) {
-  uint64_t before = tb.read_counter(reg::kCyclesLo);
-  mm_run(tb, ring, work);
-  return tb.read_counter(reg::kCyclesLo) - before;
-}
-
 // random FP32 values of magnitude 2^-7 to 2^8
 uint32_t moderate_fp32(Tb& tb) {
   return tb.random(0, 1) << 31 | tb.random(120, 135) << 23 | tb.random(0, 0x7FFFFF);

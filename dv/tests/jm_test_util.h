@@ -1,5 +1,6 @@
 #pragma once
 
+#include <cstdio>
 #include <string>
 #include <vector>
 
@@ -36,6 +37,17 @@ inline void slow_reads(Tb& tb) {
   tb.axi.cfg.bvalid_rate = 1.0;
 }
 
+// one fixed latency for every read and write, with no backpressure
+inline void steady_memory(Tb& tb, uint32_t latency) {
+  tb.axi.cfg.min_latency = latency;
+  tb.axi.cfg.max_latency = latency;
+  tb.axi.cfg.arready_rate = 1.0;
+  tb.axi.cfg.awready_rate = 1.0;
+  tb.axi.cfg.wready_rate = 1.0;
+  tb.axi.cfg.rvalid_rate = 1.0;
+  tb.axi.cfg.bvalid_rate = 1.0;
+}
+
 inline void fast_memory(Tb& tb) {
   tb.axi.cfg = AxiMemCfg{};
   tb.axi.cfg.max_latency = 4;
@@ -43,6 +55,12 @@ inline void fast_memory(Tb& tb) {
 
 // bound for a ring whose work is about this many array rows or memory beats
 inline uint64_t budget(uint64_t work) { return 20000 + 40 * work; }
+
+inline std::string ratio(double value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "%.3f", value);
+  return text;
+}
 
 inline uint32_t round_up(uint32_t value, uint32_t unit) { return (value + unit - 1) / unit * unit; }
 
