@@ -54,6 +54,10 @@ VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique \
 # to build against 27.6 split, ccache off, on the RTL of commit 36187e2).
 VERILATOR_ONE_FILE := -MAKEFLAGS VM_PARALLEL_BUILDS=0
 
+# A mutant copy sets FAIL_FAST, and the seed loops of the unit tests then stop at the first
+# failure, which is all a kill needs. make test and make test-<unit> run every seed.
+unit_fail_fast = [ -z "$(FAIL_FAST)" ] || [ $$$(1) -eq 0 ] || exit 1
+
 # Verilator's makefiles compile through ccache when it is installed. The mutant copies and the
 # testbenches that share the Verilator runtime then reuse the objects of unchanged files.
 OBJCACHE ?= $(shell command -v ccache)

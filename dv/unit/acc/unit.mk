@@ -38,7 +38,7 @@ test-acc: $(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add $(foreach build,$(BUILDS),$(BU
 	$(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add +verilator+coverage+file+$(BUILD_DIR)/unit-acc-fp32/run.dat \
 	  > $(BUILD_DIR)/unit-acc-fp32/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-acc-fp32/run.log | head -n 30; \
-	[ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	$(call unit_fail_fast,status); \
 	$(foreach build,$(BUILDS), \
 	  for seed in $(ACC_SEEDS_$(build)); do \
 	    echo "test-acc $(build): seed $$seed"; \
@@ -47,6 +47,6 @@ test-acc: $(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add $(foreach build,$(BUILDS),$(BU
 	      > $(BUILD_DIR)/unit-acc-$(build)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-acc-$(build)/seed$$seed.log \
 	      | head -n 30; \
-	    [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	    $(call unit_fail_fast,status); \
 	  done;) \
 	exit $$status

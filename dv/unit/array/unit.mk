@@ -36,7 +36,7 @@ test-array-large test-array-small: test-array-%:
 	    +verilator+coverage+file+$(BUILD_DIR)/unit-array-$*/seed$$seed.dat \
 	    > $(BUILD_DIR)/unit-array-$*/seed$$seed.log 2>&1 || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|  |%Error|\[)" $(BUILD_DIR)/unit-array-$*/seed$$seed.log | head -n 30; \
-	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	  $(call unit_fail_fast,status); \
 	done; \
 	exit $$status
 
@@ -61,6 +61,6 @@ test-array-round:
 	    +verilator+coverage+file+$(BUILD_DIR)/unit-array-round/seed$$seed.dat \
 	    > $(BUILD_DIR)/unit-array-round/seed$$seed.log 2>&1 || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|  |%Error|\[)" $(BUILD_DIR)/unit-array-round/seed$$seed.log | head -n 30; \
-	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	  $(call unit_fail_fast,status); \
 	done; \
 	exit $$status

@@ -30,7 +30,7 @@ test-dma: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-dma-$(build)/Vtb_dma)
 	      +verilator+coverage+file+$(BUILD_DIR)/unit-dma-$$build/seed$$seed.dat > $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log 2>&1 \
 	      || status=1; \
 	    grep -E "^(ERROR|%Error|%Fatal|dma )" $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log | head -n 60; \
-	    [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	    $(call unit_fail_fast,status); \
 	  done; \
 	done; \
 	exit $$status

@@ -37,6 +37,6 @@ test-feed-large test-feed-small: test-feed-%:
 	    > $(BUILD_DIR)/unit-feed-$*/seed$$seed.log 2>&1 \
 	    || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|rows|request|first|scaled|%Error|\[)" $(BUILD_DIR)/unit-feed-$*/seed$$seed.log | head -n 30; \
-	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	  $(call unit_fail_fast,status); \
 	done; \
 	exit $$status

@@ -24,6 +24,6 @@ test-pe-large test-pe-small: test-pe-%:
 	  $(BUILD_DIR)/unit-pe-$*/Vtb_pe +verilator+seed+$$seed +verilator+coverage+file+$(BUILD_DIR)/unit-pe-$*/seed$$seed.dat \
 	    > $(BUILD_DIR)/unit-pe-$*/seed$$seed.log 2>&1 || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|  |%Error)" $(BUILD_DIR)/unit-pe-$*/seed$$seed.log | head -n 30; \
-	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	  $(call unit_fail_fast,status); \
 	done; \
 	exit $$status

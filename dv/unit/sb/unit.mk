@@ -34,6 +34,6 @@ test-sb: $(foreach config,$(SB_CONFIGS),$(BUILD_DIR)/unit-sb-$(config)/Vtb_sb)
 	      > $(BUILD_DIR)/unit-sb-$(config)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_sb|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-sb-$(config)/seed$$seed.log \
 	      | head -n 30; \
-	    [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	    $(call unit_fail_fast,status); \
 	  done;) \
 	exit $$status

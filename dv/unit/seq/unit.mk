@@ -35,7 +35,7 @@ test-seq: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-seq-$(build)/Vtb_seq)
 	    grep -E "^(ERROR|PASS|FAIL|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-seq-$(build)/seed$$seed.log \
 	      | head -n 30; \
 	    grep -q "^PASS tb_seq" $(BUILD_DIR)/unit-seq-$(build)/seed$$seed.log || status=1; \
-	    [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	    $(call unit_fail_fast,status); \
 	  done;) \
 	exit $$status
 

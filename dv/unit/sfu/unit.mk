@@ -36,7 +36,7 @@ test-sfu: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-sfu-$(build)/Vtb_sfu)
 	      +verilator+coverage+file+$${log%.log}.dat \
 	      +cycles=$(SFU_CYCLES_$(build)) > $$log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_sfu|%Error|%Fatal)" $$log | head -n 30; \
-	    [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	    $(call unit_fail_fast,status); \
 	  done;) \
 	exit $$status
 

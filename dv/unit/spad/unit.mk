@@ -59,7 +59,7 @@ test-spad-large test-spad-small: test-spad-%: $(BUILD_DIR)/unit-spad-%/obj/Vtb
 	    echo "spad $*: seed $$seed FAILED"; \
 	    failed=$$((failed + 1)); \
 	  fi; \
-	  [ -z "$(FAIL_FAST)" ] || [ $$failed -eq 0 ] || exit 1; \
+	  $(call unit_fail_fast,failed); \
 	done; \
 	echo "spad $*: $$failed failed runs"; \
 	test $$failed -eq 0

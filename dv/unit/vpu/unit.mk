@@ -65,23 +65,23 @@ test-vpu: $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_c
 	$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-mul/run.dat \
 	  > $(BUILD_DIR)/unit-vpu-mul/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-mul/run.log | head -n 30; \
-	[ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	$(call unit_fail_fast,status); \
 	$(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-cvt/run.dat > $(BUILD_DIR)/unit-vpu-cvt/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-cvt/run.log | head -n 30; \
-	[ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	$(call unit_fail_fast,status); \
 	$(foreach build,$(BUILDS), \
 	  $(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce \
 	    +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-reduce-$(build)/run.dat \
 	    > $(BUILD_DIR)/unit-vpu-reduce-$(build)/run.log 2>&1 \
 	    || status=1; \
 	  grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-reduce-$(build)/run.log | head -n 30; \
-	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1;) \
+	  $(call unit_fail_fast,status);) \
 	$(foreach build,$(BUILDS), \
 	  for seed in $(VPU_PP_SEEDS_$(build)); do \
 	    $(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu +seed=$$seed \
 	      +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.dat \
 	      > $(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.log | head -n 30; \
-	    [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || exit 1; \
+	    $(call unit_fail_fast,status); \
 	  done;) \
 	exit $$status
