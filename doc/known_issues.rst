@@ -1071,11 +1071,10 @@ Verification
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
        formal
-     - Not measured on the final commit. ``.ci/run`` on 2 cores passed
-       in 55.7 minutes with 110.4 CPU minutes at commit 91635e4, above
-       the 100 CPU minutes of the budget. On 8 cores the last run, at
-       commit 6d1210e with 207.5 CPU minutes, took 2,846 s (CI time
-       below).
+     - Met. ``.ci/run`` on 8 cores passed in 1,125 s at commit
+       5796765. The CPU budget of 100 minutes is missed: 110.4 CPU
+       minutes on 2 cores at commit 91635e4 (55.7 minutes of wall time)
+       and 138.8 on 8 cores (CI time below).
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
@@ -1186,8 +1185,14 @@ targets took:
      - 5
 
 The wall time is within the hour, and the CPU time misses the budget of
-100 minutes by 10.4 minutes. The run on 8 cores was not repeated on this
-commit. At 6d1210e it took 2,846 s and 207.5 CPU minutes.
+100 minutes by 10.4 minutes. On all 8 cores of the idle machine,
+``.ci/run`` on a fresh clone of commit 5796765 (the same checks, with
+the test helpers and the fail-fast check of the seed loops each in one
+place) passed in 1,125 s (18.8 minutes) with 138.8 CPU minutes. The
+mutants took 3,539 CPU seconds there against 2,609 on 2 cores, because
+rows of one target that start side by side on 8 cores find less of
+their objects in the cache. At 6d1210e the 8-core run took 2,846 s and
+207.5 CPU minutes.
 
 Two rounds of changes brought the CPU time down from 207.5 minutes. The
 first built each testbench once, compiled the control testbench at -O0
