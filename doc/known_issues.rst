@@ -1189,9 +1189,8 @@ The wall time is within the hour, and the CPU time misses the budget of
 ``.ci/run`` on a fresh clone of commit 5796765 (the same checks, with
 the test helpers and the fail-fast check of the seed loops each in one
 place) passed in 1,125 s (18.8 minutes) with 138.8 CPU minutes. The
-mutants took 3,539 CPU seconds there against 2,609 on 2 cores, because
-rows of one target that start side by side on 8 cores find less of
-their objects in the cache. At 6d1210e the 8-core run took 2,846 s and
+mutants took 3,539 CPU seconds there against 2,609 on 2 cores, and the
+cause of the difference was not examined. At 6d1210e the 8-core run took 2,846 s and
 207.5 CPU minutes.
 
 Two rounds of changes brought the CPU time down from 207.5 minutes. The
