@@ -1067,6 +1067,26 @@ Verification
      - The specification sets them at the halt, and the abort prevents the
        halt. ``ctl_abort_halt_drain`` accepts ERR_CAUSE 0 or the cause of
        the failing command and does not read ERR_INDEX or ERR_ADDR.
+   * - Completion records against later writes across a fence
+     - The specification orders the memory accesses of the commands on
+       either side of a fence and counts a fence as a command without
+       memory access, although it writes a record. A record is therefore
+       not taken as one of the accesses that a fence orders, and the tests
+       of ``jm_test_sync.cpp`` do not fail when a command behind a fence
+       starts writing before the record responses of the commands ahead
+       of it. They print how often that happened. The write of a signal
+       and the bit of an interrupt are checked against every earlier
+       record response, because both wait until every earlier command has
+       retired.
+   * - Ordering checks at the ports
+     - The tests of ``jm_test_sync.cpp`` see an interrupt bit, a semaphore
+       add and RING_HEAD only through AXI4-Lite reads taken in turn, so a
+       change within a few cycles of an earlier record response is not
+       caught. They assign bursts to commands by address, so no byte is
+       written by two commands of one ring, and a write after a write
+       across a fence is not part of them. A wait freed by software is
+       checked from the cycle in which the SEM write was started, not the
+       cycle in which the register changed.
    * - Target
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
