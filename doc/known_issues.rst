@@ -1083,8 +1083,8 @@ Verification
        semaphore add and RING_HEAD only through AXI4-Lite reads taken in
        turn, so a change within a few cycles of an earlier record
        response is not caught. They assign bursts to commands by
-       address, so no byte is written by two commands of one ring, and a
-       write after a write across a fence is not part of them. A wait
+       address and ID, so a write after a write across a fence is
+       checked only between a store and a signal write. A wait
        freed by software is checked from the cycle in which the SEM
        write was started, not the cycle in which the register changed.
        The six tests passed on the small build at commit 3042720 with

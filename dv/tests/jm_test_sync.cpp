@@ -147,8 +147,8 @@ JM_TEST(order_fence_in_flight) {
 }
 
 // Fences back to back behind a store whose write responses come late, fences between signal
-// writes and the loads that read them, and interrupts and semaphore adds behind fences, read
-// back while the ring runs.
+// writes and the loads that read them, a store and a signal write on one word on either side of
+// a fence, and interrupts and semaphore adds behind fences, read back while the ring runs.
 JM_TEST(order_fence_back_to_back) {
   start_engine(tb, 7);
   OrderLog log(tb);
@@ -180,6 +180,19 @@ JM_TEST(order_fence_back_to_back) {
   ring.push_back(cmd_fence(0x220));
   ring.push_back(cmd_store_row(0x221, word_copy, 0xA000, 32));
   run_ring(tb, log, ring, 400);
+
+  // a store and a signal write on one word, in both orders across a fence
+  uint64_t block = dests.take(0x100);
+  uint64_t word = dests.take(64) + 12;
+  tb.mem_random(block, 0x100);
+  tb.mem_random(word - 12, 64);
+  run_ring(tb, log,
+           {cmd_store_row(0x230, block, 0x100, 0x100), cmd_signal_mem(0x231, word, 0x600DF00D), cmd_fence(0x232),
+            cmd_signal_mem(0x233, block + 0x44, 0xFEEDBEEF), cmd_store_row(0x234, word - 6, 0x300, 16),
+            cmd_fence(0x235), cmd_load_row(0x236, block, 0xB000, 0x100), cmd_load_row(0x237, word - 12, 0xB200, 32),
+            cmd_fence(0x238), cmd_store_row(0x239, dests.take(0x100), 0xB000, 0x100),
+            cmd_store_row(0x23A, dests.take(32), 0xB200, 32)},
+           200);
 
   // interrupts and adds behind fences, polled
   for (int round = 0; round < 3; round++) {
@@ -447,9 +460,9 @@ JM_TEST(order_records_slow_b) {
 }
 
 // Seeded rings of loads, stores, fences, waits, signals and interrupts on random memory timing.
-// A load may read what a store wrote, and a store may overwrite what a load read, with a fence,
-// signal or interrupt between them. About half of the rings hold a wait that only a software SEM
-// write frees.
+// A load may read what a store or a signal wrote, a store may overwrite what a load read, and a
+// signal may write into what a store wrote, with a fence, signal or interrupt between them.
+// About half of the rings hold a wait that only a software SEM write frees.
 JM_TEST(order_sync_random) {
   start_engine(tb, 7);
   OrderLog log(tb);
@@ -465,6 +478,7 @@ JM_TEST(order_sync_random) {
     uint64_t high;
     int read_epoch;
     int write_epoch;
+    int signal_epoch;
   };
 
   for (uint32_t number = 0; number < rings; number++) {
@@ -503,7 +517,8 @@ JM_TEST(order_sync_random) {
         // a region written before the last ordering point, or fresh data
         std::vector<size_t> written;
         for (size_t r = 0; r < regions.size(); r++)
-          if (regions[r].write_epoch >= 0 && regions[r].write_epoch < epoch && regions[r].read_epoch < 0)
+          if (std::max(regions[r].write_epoch, regions[r].signal_epoch) >= 0 &&
+              std::max(regions[r].write_epoch, regions[r].signal_epoch) < epoch && regions[r].read_epoch < 0)
             written.push_back(r);
         DmaArgs load;
         if (!written.empty() && tb.random(0, 9) < 5) {
@@ -518,7 +533,7 @@ JM_TEST(order_sync_random) {
           uint32_t extent = (load.count1 - 1) * load.mem_stride1 + load.row_bytes;
           load.mem_addr = sources.take(extent + 64) + tb.random(0, 63);
           tb.mem_random(load.mem_addr, extent);
-          regions.push_back(Region{load.mem_addr, load.mem_addr + extent, epoch, -1});
+          regions.push_back(Region{load.mem_addr, load.mem_addr + extent, epoch, -1, -1});
         }
         load.spad_stride1 = load.row_bytes + tb.random(0, 40);
         uint32_t spad_extent = (load.count1 - 1) * load.spad_stride1 + load.row_bytes;
@@ -530,7 +545,7 @@ JM_TEST(order_sync_random) {
         std::vector<size_t> read;
         for (size_t r = 0; r < regions.size(); r++)
           if (regions[r].read_epoch >= 0 && regions[r].read_epoch < epoch && regions[r].write_epoch < 0 &&
-              regions[r].high - regions[r].low >= 8)
+              regions[r].signal_epoch < epoch && regions[r].high - regions[r].low >= 8)
             read.push_back(r);
         DmaArgs store;
         if (!read.empty() && tb.random(0, 9) < 5) {
@@ -545,7 +560,7 @@ JM_TEST(order_sync_random) {
           store.mem_stride1 = store.row_bytes + tb.random(0, 80);
           uint32_t extent = (store.count1 - 1) * store.mem_stride1 + store.row_bytes;
           store.mem_addr = dests.take(extent + 64) + tb.random(0, 63);
-          regions.push_back(Region{store.mem_addr, store.mem_addr + extent, -1, epoch});
+          regions.push_back(Region{store.mem_addr, store.mem_addr + extent, -1, epoch, -1});
         }
         store.spad_stride1 = tb.random(0, 1) ? store.row_bytes : tb.random(0, 900);
         uint32_t spad_extent = (store.count1 - 1) * store.spad_stride1 + store.row_bytes;
@@ -562,9 +577,22 @@ JM_TEST(order_sync_random) {
         sem_total[sem] += value;
         ring.push_back(cmd_signal(tag, sem, value));
       } else if (kind < 80) {
+        // a word inside what a store wrote, or a fresh one
         epoch++;
-        uint64_t word = dests.take(4) + 4 * tb.random(0, 15);
-        regions.push_back(Region{word, word + 4, -1, epoch});
+        std::vector<size_t> stored;
+        for (size_t r = 0; r < regions.size(); r++)
+          if (regions[r].write_epoch >= 0 && regions[r].signal_epoch < 0 && regions[r].high - regions[r].low >= 8)
+            stored.push_back(r);
+        uint64_t word;
+        if (!stored.empty() && tb.random(0, 9) < 4) {
+          Region& region = regions[stored[tb.random(0, uint32_t(stored.size() - 1))]];
+          region.signal_epoch = epoch;
+          uint64_t low = (region.low + 3) / 4 * 4;
+          word = low + 4 * tb.random(0, uint32_t((region.high - 4 - low) / 4));
+        } else {
+          word = dests.take(4) + 4 * tb.random(0, 15);
+          regions.push_back(Region{word, word + 4, -1, -1, epoch});
+        }
         ring.push_back(cmd_signal_mem(tag, word, uint32_t(tb.rng())));
       } else if (kind < 93) {
         uint8_t sem = uint8_t(tb.random(0, 15));

@@ -39,9 +39,10 @@ inline std::vector<Poll> poll_until_head(Tb& tb, const std::vector<uint32_t>& of
 }
 
 // Memory transfers of one ring, taken from the transfer log and the address watches of the
-// memory model and assigned to the commands of the ring by address. Within one ring every memory
-// byte may be read by one command and written by one command at most, and the ranges of
-// different commands lie at least one bus width apart, so that every burst has one owner.
+// memory model and assigned to the commands of the ring by address and ID. Within one ring every
+// memory byte may be read by one command, and written by one store or matmul and one signal at
+// most, and the ranges of different commands lie at least one bus width apart, so that every
+// burst has one owner.
 class OrderLog {
  public:
   explicit OrderLog(Tb& test_bench) : tb_(test_bench) { tb_.axi.log_transfers = true; }
@@ -61,6 +62,7 @@ class OrderLog {
       entry.slot = uint32_t((first_slot + i) % tb_.slots);
       entry.cmd = cmds[i];
       entry.opcode = cmds[i].bytes[0];
+      entry.write_id = entry.opcode == kOpSignal ? kIdRecord : kIdDmaWrite;
       std::vector<Extent> extents;
       if (command_extents(tb_.cfg, cmds[i], &extents)) {
         for (const Extent& extent : extents)
@@ -104,6 +106,7 @@ class OrderLog {
   struct Entry {
     uint32_t slot = 0;
     uint8_t opcode = 0;
+    uint8_t write_id = 0;
     Cmd cmd;
     std::vector<Extent> memory;
     std::vector<size_t> watches;
@@ -140,10 +143,12 @@ class OrderLog {
     return transfer.id == kIdRecord && transfer.addr >= low && transfer.addr < low + 8ull * tb_.slots;
   }
 
-  Entry* owner(uint64_t addr, bool write) {
-    for (Entry& entry : commands_)
+  Entry* owner(uint64_t addr, bool write, uint8_t id) {
+    for (Entry& entry : commands_) {
+      if (write && entry.write_id != id) continue;
       for (const Extent& extent : entry.memory)
         if (extent.write == write && addr >= extent.low && addr < extent.high) return &entry;
+    }
     return nullptr;
   }
 
@@ -215,7 +220,7 @@ class OrderLog {
       }
 
       bool write = transfer.kind != Transfer::kAr;
-      Entry* entry = owner(transfer.addr, write);
+      Entry* entry = owner(transfer.addr, write, transfer.id);
       if (!entry) {
         static const char* kinds[] = {"AR", "AW", "B"};
         tb_.check(false, std::string(kinds[transfer.kind]) + " id " + hex(transfer.id) + " at " +
