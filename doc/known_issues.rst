@@ -1082,22 +1082,21 @@ Verification
      - The tests of ``jm_test_sync.cpp`` see an interrupt bit, a
        semaphore add and RING_HEAD only through AXI4-Lite reads taken in
        turn, so a change within a few cycles of an earlier record
-       response is not caught. They assign bursts to commands by
-       address and ID, so a write after a write across a fence is
-       checked only between a store and a signal write. A wait
-       freed by software is checked from the cycle in which the SEM
-       write was started, not the cycle in which the register changed.
-       The six tests passed on the small build at commit 3042720 with
-       the seeds of ``top_small.list`` (``make
-       top-small-order_fence_in_flight`` and the targets of the other
-       five, 59 s of CPU time together). They are in ``top_large.list``
-       and have not run on the large build. Their checks were seen to
-       fail only in a test run by hand and not kept, which gave the
-       checker a ring other than the one submitted (a satisfied wait
-       taken for a fence, two stores with their destinations swapped, a
-       release later than the run, a store taken for a signal write, an
-       interrupt bit left set), because no design with an ordering fault
-       was at hand.
+       response is not caught. They assign bursts to commands by address
+       and ID, so a write after a write across a fence is checked only
+       between a store and a signal write. A wait freed by software is
+       checked from the cycle in which the SEM write was started, not
+       the cycle in which the register changed. The six tests passed on
+       the small build at commit 70abbdb with the seeds of
+       ``top_small.list`` (``make top-small-order_fence_in_flight`` and
+       the targets of the other five, 68 s of CPU time together). They
+       are in ``top_large.list`` and have not run on the large build.
+       Their checks were seen to fail only in a test run by hand and not
+       kept, which gave the checker a ring other than the one submitted
+       (a satisfied wait taken for a fence, two stores with their
+       destinations swapped, a release later than the run, a store taken
+       for a signal write, an interrupt bit left set), because no design
+       with an ordering fault was at hand.
    * - Target
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and

@@ -137,8 +137,8 @@ JM_TEST(order_fence_in_flight) {
     ring.push_back(cmd_interrupt(0x1D, uint8_t(round)));
     ring.push_back(cmd_fence(0x1E));
 
-    uint64_t work = streamed.work + resident.work + behind.work + (6 * copy_bytes + 2 * a_bytes + 2 * post_bytes + 2 * streamed.c_bytes) /
-                                                         tb.cfg.bus_bytes;
+    uint64_t beats = (6 * copy_bytes + 2 * a_bytes + 2 * post_bytes + 2 * streamed.c_bytes) / tb.cfg.bus_bytes;
+    uint64_t work = streamed.work + resident.work + behind.work + beats;
     tb.note("round " + std::to_string(round) + ": latency " + std::to_string(tb.axi.cfg.min_latency) + " to " +
             std::to_string(tb.axi.cfg.max_latency) + ", " + std::to_string(ring.size()) + " commands");
     run_ring(tb, log, ring, work);
