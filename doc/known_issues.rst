@@ -1093,10 +1093,12 @@ Verification
        are in ``top_large.list`` and have not run on the large build.
        Their checks were seen to fail only in a test run by hand and not
        kept, which gave the checker a ring other than the one submitted
-       (a satisfied wait taken for a fence, two stores with their
-       destinations swapped, a release later than the run, a store taken
-       for a signal write, an interrupt bit left set), because no design
-       with an ordering fault was at hand.
+       (a satisfied wait taken for a fence or for a signal, two stores
+       with their destinations swapped, a release later than the run, an
+       interrupt bit left set), because no design with an ordering fault
+       was at hand. The check of a signal's own write was seen to fail
+       in the same way (a store taken for a signal write) only before
+       bursts were assigned by ID.
    * - Target
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
