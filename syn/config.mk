@@ -9,6 +9,7 @@ JM_PARAMS ?=
 JM_BLACKBOXES ?=
 JM_EXTRA_F ?=
 JM_KEEP_UNITS ?= 0
+JM_CUT ?=
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(JM_DESIGN)
@@ -20,6 +21,15 @@ export VERILOG_FILES = $(addprefix $(JM_ROOT)/,$(shell cd $(JM_ROOT) && \
 export VERILOG_TOP_PARAMS = $(JM_PARAMS)
 export SYNTH_BLACKBOXES = $(JM_BLACKBOXES)
 export SYNTH_CANONICALIZE_TCL = $(if $(filter 1,$(JM_KEEP_UNITS)),$(JM_ROOT)/syn/keep_units.tcl)
+
+# children removed from the top, their connections becoming ports, and the boundaries
+# kept after the cut when asked for
+ifneq ($(strip $(JM_CUT)),)
+export JM_CUT
+export JM_KEEP_UNITS
+export SYNTH_CANONICALIZE_TCL = $(JM_ROOT)/syn/cut_units.tcl
+endif
+
 export SDC_FILE = $(JM_ROOT)/syn/jm_mxu.sdc
 
 # the feeder's column buffer holds two tiles of 64 columns of 512 bits in the large

@@ -130,10 +130,10 @@ pnr_design_cordic_stage := jm_sfu_stage
 pnr_params_cordic_stage := ITERATION 1
 pnr_design_sfu_round := jm_sfu_round
 
-PNR_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/pnr_corners.tcl \
+PNR_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/pnr_corners.tcl syn/cut_units.tcl \
 	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f)
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
 
 # one layout after the other, because a layout uses several GB and PNR_CORES threads.
 # A unit that fails leaves no report, and the table then fails on it
@@ -158,17 +158,19 @@ PNR_VERILOG_FILES = $(addprefix $(CURDIR)/,$(shell python3 syn/flist.py syn/macr
 # the global route SDC that the final report needs. The GDS is not written.
 # glibc gives every router thread heap arenas of its own, which keep freed memory, so
 # the flow runs with two to hold down the detailed router's peak on a shared machine
-pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp MALLOC_ARENA_MAX=2 \
+pnr_flow_make = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp MALLOC_ARENA_MAX=2 \
 	$(MAKE) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) JM_VARIANT=$(1) \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(2) JM_VARIANT=$(1) \
 	VERILOG_FILES="$(PNR_VERILOG_FILES)" \
-	JM_DESIGN=$(pnr_design_$(1)) JM_PARAMS="$(pnr_params_$(1))" NUM_CORES=$(PNR_CORES) \
-	POST_FINAL_REPORT_TCL=$(abspath syn/pnr_corners.tcl) $(pnr_flow_$(1)) \
+	JM_DESIGN=$(pnr_design_$(1)) JM_PARAMS="$(pnr_params_$(1))" JM_CUT="$(pnr_cut_$(1))" \
+	NUM_CORES=$(PNR_CORES) POST_FINAL_REPORT_TCL=$(abspath syn/pnr_corners.tcl) $(pnr_flow_$(1))
+
+pnr_flow = $(call pnr_flow_make,$(1),$(PNR_WORK)) \
 	$(PNR_RESULTS)/$(1)/5_route.odb $(PNR_LOGS)/$(1)/6_report.log $(PNR_RESULTS)/$(1)/6_final.sdc
 
 $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit).done): $(PNR_DIR)/%.done: $(PNR_SOURCES)
 	@mkdir -p $(PNR_DIR)
-	@echo "pnr $*: $(pnr_design_$*) $(pnr_params_$*)"
+	@echo "pnr $*: $(pnr_design_$*) $(pnr_params_$*)$(if $(pnr_cut_$*), without $(pnr_cut_$*))"
 	@rm -rf $(PNR_RESULTS)/$* $(PNR_REPORTS)/$* $(PNR_LOGS)/$* $(PNR_WORK)/objects/asap7/jm_mxu/$*
 	@rm -f $(PNR_DIR)/$*.time
 	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn ':!*.rst' || echo modified; } | \
@@ -179,3 +181,21 @@ $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit).done): $(PNR_DIR)/%.done: $(PNR_S
 	  echo "threads $(PNR_CORES)" >> $(PNR_DIR)/$*.time; \
 	  if [ $$status -ne 0 ]; then tail -30 $(PNR_DIR)/$*.flow.log; exit 1; fi
 	@mv $(PNR_DIR)/$*.commit $@
+
+# the flow's synthesis of a row alone, in a work folder apart from the layouts, to size
+# a row without laying it out
+PNR_SYNTH_DIR := $(BUILD_DIR)/pnr-synth
+PNR_SYNTH_WORK := $(abspath $(PNR_SYNTH_DIR)/flow)
+
+$(foreach unit,$(PNR_UNITS),$(eval pnr-synth-$(unit): $(PNR_SYNTH_DIR)/$(unit).cells ; \
+	@python3 syn/pnr_report.py --dir $(PNR_SYNTH_DIR) --synth $(unit)))
+
+$(foreach unit,$(PNR_UNITS),$(PNR_SYNTH_DIR)/$(unit).cells): $(PNR_SYNTH_DIR)/%.cells: $(PNR_SOURCES)
+	@mkdir -p $(PNR_SYNTH_DIR)
+	@echo "pnr-synth $*: $(pnr_design_$*) $(pnr_params_$*)$(if $(pnr_cut_$*), without $(pnr_cut_$*))"
+	@rm -rf $(PNR_SYNTH_WORK)/*/asap7/jm_mxu/$*
+	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn ':!*.rst' || echo modified; } | \
+	  paste -sd ' ' > $(PNR_SYNTH_DIR)/$*.commit
+	@$(call pnr_flow_make,$*,$(PNR_SYNTH_WORK)) $(PNR_SYNTH_WORK)/results/asap7/jm_mxu/$*/1_2_yosys.v \
+	  > $(PNR_SYNTH_DIR)/$*.flow.log 2>&1 || { tail -30 $(PNR_SYNTH_DIR)/$*.flow.log; exit 1; }
+	@mv $(PNR_SYNTH_DIR)/$*.commit $@

@@ -10,6 +10,9 @@ VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 SYNTH_CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$", re.MULTILINE)
 HOLD_BUFFERS = re.compile(r"Inserted (\d+) hold buffers")
 PEAK = re.compile(r"^Elapsed time: .* Peak memory: (\d+)KB\.$", re.MULTILINE)
+SYNTH_CELL_TYPE = re.compile(r"^\s+(\d+)\s+\S+\s+(\w+_ASAP7_\w+)$", re.MULTILINE)
+CUT_REMOVED = re.compile(r"^cut: \S+ removes (\S+) \((\S+)\)$", re.MULTILINE)
+CUT_PORT = re.compile(r"^cut: new port (\S+)$", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -142,11 +145,53 @@ def slack_text(path):
     return "none" if path is None else f"{path[0]:.3f}"
 
 
+# flops are the ASAP7 DFF cells, the flow maps no latch
+def read_synth_flops(path):
+    types = SYNTH_CELL_TYPE.findall(path.read_text())
+    if not types:
+        raise ReportError(f"{path}: no cell types")
+    return sum(int(count) for count, name in types if name.startswith(("DFF", "ASYNC_DFF")))
+
+
+def synth_only(root, unit):
+    cells_file = root / f"{unit}.cells"
+    if not cells_file.is_file():
+        raise ReportError(f"pnr-synth {unit}: not run")
+    commit = cells_file.read_text().strip()
+    reports = root / "flow/reports/asap7/jm_mxu" / unit
+    cells = read_synth_cells(reports / "synth_stat.txt")
+    flops = read_synth_flops(reports / "synth_stat.txt")
+    print(f"pnr-synth {unit}: {cells} cells, {flops} flops, commit {commit}")
+    log = root / "flow/logs/asap7/jm_mxu" / unit / "1_1_yosys_canonicalize.log"
+    if not log.is_file():
+        raise ReportError(f"missing log {log}")
+    text = log.read_text(errors="replace")
+    removed = CUT_REMOVED.findall(text)
+    ports = CUT_PORT.findall(text)
+    if removed:
+        print(f"pnr-synth {unit}: {len(removed)} instances removed, {len(ports)} ports added")
+        for instance, module in removed:
+            print(f"  {instance} ({module})")
+    if cells > 40000:
+        print(f"pnr-synth {unit}: past 40,000 cells")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, type=Path)
-    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--units", nargs="+")
+    parser.add_argument("--synth", help="cell count of a row from the flow's synthesis alone")
     args = parser.parse_args()
+
+    if args.synth:
+        try:
+            synth_only(args.dir, args.synth)
+        except ReportError as error:
+            print(error)
+            sys.exit(1)
+        return
+    if not args.units:
+        parser.error("--units or --synth is required")
 
     columns = [f"{check} {corner}" for corner in CORNERS for check in CHECKS]
     print("pnr: ASAP7, clock 2.08 ns, worst slack in ns per corner")
