@@ -47,8 +47,6 @@ foreach module $::env(JM_CUT) {
   }
 }
 set ports_after [select_list $top/x:*]
-set added [llength $ports_after]
-incr added -[llength $ports_before]
 puts "cut: $top has [llength $ports_before] ports before and [llength $ports_after] after"
 foreach port $ports_after {
   if {[lsearch -exact $ports_before $port] < 0} {

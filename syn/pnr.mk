@@ -130,6 +130,60 @@ pnr_design_cordic_stage := jm_sfu_stage
 pnr_params_cordic_stage := ITERATION 1
 pnr_design_sfu_round := jm_sfu_round
 
+# the logic of the split units outside the rows above, each parent with its children
+# that have rows of their own removed, their connections becoming ports of the row.
+# The command processor keeps its three engine queues, so the DMA queue is also in
+# cmd_queue
+PNR_UNITS += cmd cmd_decode_fields cmd_decode_output dma dma_rd dma_wr feed \
+	pe_array colred acc vpu vpu_lanes_out reset_sync
+
+pnr_design_cmd := jm_cmd
+pnr_params_cmd := $(PNR_SMALL)
+pnr_cut_cmd := jm_cmd_fetch jm_cmd_decode jm_cmd_write jm_cmd_control jm_cmd_retire \
+	jm_cmd_ranges
+
+# the decoder's registers, and its two combinational stages apart
+pnr_cut_cmd_decode := jm_cmd_decode_fields jm_cmd_decode_output
+pnr_design_cmd_decode_fields := jm_cmd_decode_fields
+pnr_params_cmd_decode_fields := $(PNR_SMALL)
+pnr_design_cmd_decode_output := jm_cmd_decode_output
+pnr_params_cmd_decode_output := $(PNR_SMALL)
+
+pnr_design_dma := jm_dma
+pnr_params_dma := $(PNR_SMALL)
+pnr_cut_dma := jm_dma_rd jm_dma_wr
+pnr_design_dma_rd := jm_dma_rd
+pnr_params_dma_rd := $(PNR_SMALL)
+pnr_cut_dma_rd := jm_dma_intake jm_dma_agen jm_dma_rd_pack
+pnr_design_dma_wr := jm_dma_wr
+pnr_params_dma_wr := $(PNR_SMALL)
+pnr_cut_dma_wr := jm_dma_intake jm_dma_agen jm_dma_wr_pack jm_dma_wr_buf
+
+pnr_design_feed := jm_feed
+pnr_params_feed := $(PNR_SMALL)
+pnr_cut_feed := jm_feed_walk jm_feed_reader jm_feed_tpose jm_feed_pick jm_feed_wt \
+	jm_feed_wtcol jm_feed_launch jm_feed_skew
+
+pnr_design_pe_array := jm_pe_array
+pnr_params_pe_array := $(PNR_SMALL)
+pnr_cut_pe_array := jm_pe_col
+pnr_design_colred := jm_colred
+pnr_params_colred := $(PNR_SMALL)
+pnr_cut_colred := jm_colred_col
+pnr_design_acc := jm_acc
+pnr_params_acc := $(PNR_SMALL)
+pnr_cut_acc := jm_acc_slice
+
+pnr_design_vpu := jm_vpu
+pnr_params_vpu := $(PNR_SMALL)
+pnr_cut_vpu := jm_vpu_intake jm_vpu_vec jm_vpu_src jm_vpu_rd jm_vpu_issue jm_vpu_lane_in \
+	jm_sfu jm_vpu_lanes_out jm_vpu_out
+pnr_design_vpu_lanes_out := jm_vpu_lanes_out
+pnr_params_vpu_lanes_out := $(PNR_SMALL)
+pnr_cut_vpu_lanes_out := jm_vpu_lane_out jm_vpu_reduce
+
+pnr_design_reset_sync := jm_reset_sync
+
 PNR_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/pnr_corners.tcl syn/cut_units.tcl \
 	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f)
 
