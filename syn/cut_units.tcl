@@ -19,7 +19,7 @@ foreach module $::env(JM_CUT) {
   }
   foreach cell $cells {
     set name [lindex [split $cell /] end]
-    puts "cut: $top removes $name ($module)"
+    yosys log "cut: $top removes $name ($module)"
     lappend cut_cells $name
   }
 }
@@ -41,16 +41,23 @@ foreach cell $cut_cells {
 yosys expose -evert -sep __ {*}$exposed
 yosys cd ..
 
+# a removed child takes the clock from the tree of the design, so its clk is not made a
+# port of the row. As an output it would be timed as data against clk
+foreach port [select_list $top/o:*__clk] {
+  yosys log "cut: clock $port left out"
+  yosys delete $port
+}
+
 foreach module $::env(JM_CUT) {
   if {[llength [instances_of $top $module]] > 0} {
     error "cut: $module is still instantiated in $top"
   }
 }
 set ports_after [select_list $top/x:*]
-puts "cut: $top has [llength $ports_before] ports before and [llength $ports_after] after"
+yosys log "cut: $top has [llength $ports_before] ports before and [llength $ports_after] after"
 foreach port $ports_after {
   if {[lsearch -exact $ports_before $port] < 0} {
-    puts "cut: new port $port"
+    yosys log "cut: new port $port"
   }
 }
 foreach port $ports_before {
