@@ -1,5 +1,13 @@
 set top $::env(DESIGN_NAME)
 
+# the flow runs Yosys at -v 3, which hides log, so the cut goes to its own report too
+set report [open $::env(REPORTS_DIR)/synth_cut.txt w]
+
+proc note {text} {
+  puts $::report $text
+  yosys log -stdout "cut: $text"
+}
+
 proc select_list {args} {
   return [yosys tee -q -s result.string select -list {*}$args]
 }
@@ -19,7 +27,7 @@ foreach module $::env(JM_CUT) {
   }
   foreach cell $cells {
     set name [lindex [split $cell /] end]
-    yosys log "cut: $top removes $name ($module)"
+    note "removed $name $module"
     lappend cut_cells $name
   }
 }
@@ -44,7 +52,7 @@ yosys cd ..
 # a removed child takes the clock from the tree of the design, so its clk is not made a
 # port of the row. As an output it would be timed as data against clk
 foreach port [select_list $top/o:*__clk] {
-  yosys log "cut: clock $port left out"
+  note "clock $port"
   yosys delete $port
 }
 
@@ -54,10 +62,10 @@ foreach module $::env(JM_CUT) {
   }
 }
 set ports_after [select_list $top/x:*]
-yosys log "cut: $top has [llength $ports_before] ports before and [llength $ports_after] after"
+note "ports [llength $ports_before] [llength $ports_after]"
 foreach port $ports_after {
   if {[lsearch -exact $ports_before $port] < 0} {
-    yosys log "cut: new port $port"
+    note "port $port"
   }
 }
 foreach port $ports_before {
@@ -65,6 +73,8 @@ foreach port $ports_before {
     error "cut: port $port of $top was lost"
   }
 }
+
+close $report
 
 if {$::env(JM_KEEP_UNITS) == 1} {
   source [file dirname [info script]]/keep_units.tcl

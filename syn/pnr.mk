@@ -134,20 +134,24 @@ pnr_design_sfu_round := jm_sfu_round
 # that have rows of their own removed, their connections becoming ports of the row.
 # The command processor keeps its three engine queues, so the DMA queue is also in
 # cmd_queue
-PNR_UNITS += cmd cmd_decode_fields cmd_decode_output dma dma_rd dma_wr feed \
-	pe_array colred acc vpu vpu_lanes_out reset_sync
+PNR_UNITS += cmd dma dma_rd dma_wr feed pe_array colred acc vpu vpu_lanes_out reset_sync
+
+# a cut row has a port for every connection to its removed children, more than the edge
+# of a die at 40% utilization can take. A pin takes 0.096 um of edge, and the figures
+# below give the pins of each row a quarter more edge than that
+pnr_flow_cmd := CORE_UTILIZATION=3.5
+pnr_flow_dma := CORE_UTILIZATION=14
+pnr_flow_feed := CORE_UTILIZATION=1.5
+pnr_flow_pe_array := CORE_UTILIZATION=1
+pnr_flow_colred := CORE_UTILIZATION=0.4
+pnr_flow_acc := CORE_UTILIZATION=1.5
+pnr_flow_vpu := CORE_UTILIZATION=4.5
+pnr_flow_vpu_lanes_out := CORE_UTILIZATION=20
 
 pnr_design_cmd := jm_cmd
 pnr_params_cmd := $(PNR_SMALL)
 pnr_cut_cmd := jm_cmd_fetch jm_cmd_decode jm_cmd_write jm_cmd_control jm_cmd_retire \
 	jm_cmd_ranges
-
-# the decoder's registers, and its two combinational stages apart
-pnr_cut_cmd_decode := jm_cmd_decode_fields jm_cmd_decode_output
-pnr_design_cmd_decode_fields := jm_cmd_decode_fields
-pnr_params_cmd_decode_fields := $(PNR_SMALL)
-pnr_design_cmd_decode_output := jm_cmd_decode_output
-pnr_params_cmd_decode_output := $(PNR_SMALL)
 
 pnr_design_dma := jm_dma
 pnr_params_dma := $(PNR_SMALL)
@@ -242,7 +246,7 @@ PNR_SYNTH_DIR := $(BUILD_DIR)/pnr-synth
 PNR_SYNTH_WORK := $(abspath $(PNR_SYNTH_DIR)/flow)
 
 $(foreach unit,$(PNR_UNITS),$(eval pnr-synth-$(unit): $(PNR_SYNTH_DIR)/$(unit).cells ; \
-	@python3 syn/pnr_report.py --dir $(PNR_SYNTH_DIR) --synth $(unit)))
+	@python3 syn/pnr_report.py --dir $(PNR_SYNTH_DIR) --synth $(unit) --cut "$(pnr_cut_$(unit))"))
 
 $(foreach unit,$(PNR_UNITS),$(PNR_SYNTH_DIR)/$(unit).cells): $(PNR_SYNTH_DIR)/%.cells: $(PNR_SOURCES)
 	@mkdir -p $(PNR_SYNTH_DIR)

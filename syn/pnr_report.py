@@ -11,8 +11,6 @@ SYNTH_CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$", re.MULTILINE)
 HOLD_BUFFERS = re.compile(r"Inserted (\d+) hold buffers")
 PEAK = re.compile(r"^Elapsed time: .* Peak memory: (\d+)KB\.$", re.MULTILINE)
 SYNTH_CELL_TYPE = re.compile(r"^\s+(\d+)\s+\S+\s+(\w+_ASAP7_\w+)$", re.MULTILINE)
-CUT_REMOVED = re.compile(r"^cut: \S+ removes (\S+) \((\S+)\)$", re.MULTILINE)
-CUT_PORT = re.compile(r"^cut: new port (\S+)$", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -145,15 +143,45 @@ def slack_text(path):
     return "none" if path is None else f"{path[0]:.3f}"
 
 
-# flops are the ASAP7 DFF cells, the flow maps no latch
+# the ASAP7 flops, with any latch counted among them
 def read_synth_flops(path):
     types = SYNTH_CELL_TYPE.findall(path.read_text())
     if not types:
         raise ReportError(f"{path}: no cell types")
-    return sum(int(count) for count, name in types if name.startswith(("DFF", "ASYNC_DFF")))
+    return sum(int(count) for count, name in types
+               if name.startswith(("DFF", "ASYNC_DFF", "DHL", "DLL")))
 
 
-def synth_only(root, unit):
+# the report of cut_units.tcl, which must name exactly the modules asked for
+def read_cut(path, modules):
+    if not path.is_file():
+        raise ReportError(f"missing cut report {path}")
+    removed = []
+    added = []
+    counts = None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 3 and words[0] == "removed":
+            removed.append((words[1], words[2]))
+        elif len(words) == 2 and words[0] == "port":
+            added.append(words[1])
+        elif len(words) == 2 and words[0] == "clock":
+            continue
+        elif len(words) == 3 and words[0] == "ports" and words[1].isdigit() and words[2].isdigit():
+            counts = (int(words[1]), int(words[2]))
+        else:
+            raise ReportError(f"{path}: unparsed line {line}")
+    if counts is None:
+        raise ReportError(f"{path}: no ports line")
+    if sorted({module for _, module in removed}) != sorted(set(modules)):
+        raise ReportError(f"{path}: removed {sorted({module for _, module in removed})}, "
+                          f"asked for {sorted(set(modules))}")
+    if counts[1] - counts[0] != len(added):
+        raise ReportError(f"{path}: {len(added)} new ports listed, {counts[1] - counts[0]} counted")
+    return removed, added
+
+
+def synth_only(root, unit, modules):
     cells_file = root / f"{unit}.cells"
     if not cells_file.is_file():
         raise ReportError(f"pnr-synth {unit}: not run")
@@ -162,16 +190,14 @@ def synth_only(root, unit):
     cells = read_synth_cells(reports / "synth_stat.txt")
     flops = read_synth_flops(reports / "synth_stat.txt")
     print(f"pnr-synth {unit}: {cells} cells, {flops} flops, commit {commit}")
-    log = root / "flow/logs/asap7/jm_mxu" / unit / "1_1_yosys_canonicalize.log"
-    if not log.is_file():
-        raise ReportError(f"missing log {log}")
-    text = log.read_text(errors="replace")
-    removed = CUT_REMOVED.findall(text)
-    ports = CUT_PORT.findall(text)
-    if removed:
-        print(f"pnr-synth {unit}: {len(removed)} instances removed, {len(ports)} ports added")
+    cut = reports / "synth_cut.txt"
+    if modules:
+        removed, added = read_cut(cut, modules)
+        print(f"pnr-synth {unit}: {len(removed)} instances removed, {len(added)} ports added")
         for instance, module in removed:
             print(f"  {instance} ({module})")
+    elif cut.is_file():
+        raise ReportError(f"{cut}: a cut in a row without one")
     if cells > 40000:
         print(f"pnr-synth {unit}: past 40,000 cells")
 
@@ -181,11 +207,12 @@ def main():
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--units", nargs="+")
     parser.add_argument("--synth", help="cell count of a row from the flow's synthesis alone")
+    parser.add_argument("--cut", default="", help="modules cut from the row, for --synth")
     args = parser.parse_args()
 
     if args.synth:
         try:
-            synth_only(args.dir, args.synth)
+            synth_only(args.dir, args.synth, args.cut.split())
         except ReportError as error:
             print(error)
             sys.exit(1)
