@@ -1,10 +1,11 @@
 set top $::env(DESIGN_NAME)
 
-# the flow runs Yosys at -v 3, which hides log, so the cut goes to its own report too
-set report [open $::env(REPORTS_DIR)/synth_cut.txt w]
+# the flow runs Yosys at -v 3, which hides log, so the cut goes to its own report too.
+# The flow sources this file inside a procedure, so the report is a global
+set ::jm_cut_report [open $::env(REPORTS_DIR)/synth_cut.txt w]
 
 proc note {text} {
-  puts $::report $text
+  puts $::jm_cut_report $text
   yosys log -stdout "cut: $text"
 }
 
@@ -74,7 +75,7 @@ foreach port $ports_before {
   }
 }
 
-close $report
+close $::jm_cut_report
 
 if {$::env(JM_KEEP_UNITS) == 1} {
   source [file dirname [info script]]/keep_units.tcl
