@@ -11,6 +11,11 @@ package jm_dma_pkg;
   // sequencer grants of one engine before a waiting command descriptor goes first
   localparam int unsigned DMA_SEQ_RUN = 4;
 
+  // write bursts are sized so that one burst fills a 4,096-bit slot
+  function automatic int unsigned jm_dma_wr_burst_beats(jm_build_e build);
+    return 4096 / jm_axi_data_bits(build);
+  endfunction
+
   // queue index carried with a descriptor
   typedef enum logic {
     DMA_QUEUE_CMD = 1'b0,
@@ -51,8 +56,7 @@ package jm_dma_pkg;
     localparam int unsigned LINE_ADDR_W = SPAD_AW - LINE_OFS_W;
     localparam int unsigned LINE_COPIES = LINE_BYTES / BUS_BYTES;
 
-    // write bursts are sized so that one burst fills a 4,096-bit slot
-    localparam int unsigned WR_BURST_BEATS = 4096 / (BUS_BYTES * 8);
+    localparam int unsigned WR_BURST_BEATS = jm_dma_wr_burst_beats(BUILD);
     localparam int unsigned WR_BURST_BYTES = WR_BURST_BEATS * BUS_BYTES;
     localparam int unsigned RD_BURST_BYTES = AXI_BURST_MAX_BYTES;
 

@@ -2,7 +2,8 @@ module jm_dma_wr_buf
   import jm_pkg::*;
   import jm_dma_pkg::*;
 #(
-    parameter jm_build_e BUILD = JM_BUILD_LARGE
+    parameter jm_build_e   BUILD       = JM_BUILD_LARGE,
+    parameter int unsigned BURST_BEATS = jm_dma_wr_burst_beats(BUILD)
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,8 +39,7 @@ module jm_dma_wr_buf
   typedef dcfg::wr_beat_t wr_beat_t;
 
   localparam int unsigned BUS_BYTES = dcfg::BUS_BYTES;
-  localparam int unsigned BEATS = dcfg::WR_BURST_BEATS;
-  localparam int unsigned BEAT_IDX_W = $clog2(BEATS);
+  localparam int unsigned BEAT_IDX_W = $clog2(BURST_BEATS);
   localparam int unsigned SLOTS = 3;
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   // descriptor ends without a response queue behind a full window of writes
@@ -113,8 +113,8 @@ module jm_dma_wr_buf
   assign fill = beat_valid && beat_ready;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    logic [BUS_BYTES*8-1:0] data_q[BEATS];
-    logic [  BUS_BYTES-1:0] strb_q[BEATS];
+    logic [BUS_BYTES*8-1:0] data_q[BURST_BEATS];
+    logic [  BUS_BYTES-1:0] strb_q[BURST_BEATS];
 
     always_ff @(posedge clk) begin
       if (fill && !beat.token && (fill_ptr_q == SLOT_IDX_W'(slot))) begin
