@@ -2,7 +2,8 @@ module jm_vpu_src #(
     parameter int unsigned LANES = 16,
     parameter int unsigned LINE_BYTES = 64,
     parameter int unsigned LINE_ADDR_W = 14,
-    parameter int unsigned HOLD_LINES = 128
+    parameter int unsigned HOLD_LINES = 128,
+    parameter int unsigned DEPTH = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +47,6 @@ module jm_vpu_src #(
   localparam int unsigned WORDS = LINE_BYTES / 4;
   localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned STREAMS = 4;
-  localparam int unsigned DEPTH = 8;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned BEAT_SLOT_W = $clog2(2 * WORDS / LANES);
   localparam int unsigned VEC_SLOTS = WORDS / LANES;
