@@ -51,7 +51,7 @@ bind jm_seq jm_seq_chk u_seq_chk (
 );
 
 bind jm_feed_tpose jm_feed_tpose_chk #(
-    .BUILD(BUILD)
+    .LINE_BYTES(LINE_BYTES)
 ) u_feed_tpose_chk (
     .clk       (clk),
     .rst_n     (rst_n),

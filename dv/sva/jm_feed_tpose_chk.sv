@@ -1,7 +1,5 @@
-module jm_feed_tpose_chk
-  import jm_pkg::*;
-#(
-    parameter jm_build_e BUILD = JM_BUILD_LARGE
+module jm_feed_tpose_chk #(
+    parameter int unsigned LINE_BYTES = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,11 +20,9 @@ module jm_feed_tpose_chk
     input logic [1:0] full,
     input logic fill_sel,
     input logic read_sel,
-    input logic [$clog2(2*jm_spad_line_bytes(BUILD))-1:0] read_idx,
-    input logic [1:0][$clog2(2*jm_spad_line_bytes(BUILD)):0] count
+    input logic [$clog2(2*LINE_BYTES)-1:0] read_idx,
+    input logic [1:0][$clog2(2*LINE_BYTES):0] count
 );
-
-  localparam int unsigned LINE_BYTES = jm_spad_line_bytes(BUILD);
 
   // a line is taken only into an empty buffer and only when one is offered
   assert property (@(posedge clk) disable iff (!rst_n) line_pop |-> (line_valid && pass_valid))

@@ -2,29 +2,29 @@ module jm_feed_tpose
   import jm_pkg::*;
   import jm_feed_pkg::*;
 #(
-    parameter jm_build_e BUILD = JM_BUILD_LARGE
+    parameter jm_build_e   BUILD      = JM_BUILD_LARGE,
+    parameter int unsigned LINE_BYTES = jm_spad_line_bytes(BUILD)
 ) (
     input logic clk,
     input logic rst_n,
     input logic flush,
 
-    input  logic                                         pass_valid,
-    input  logic                                         pass_fp4,
-    input  logic [$clog2(jm_spad_line_bytes(BUILD))-1:0] pass_offset,
-    input  logic [                                 16:0] pass_lines,
-    input  logic [                                  9:0] pass_rows,
-    output logic                                         pass_done,
+    input  logic                          pass_valid,
+    input  logic                          pass_fp4,
+    input  logic [$clog2(LINE_BYTES)-1:0] pass_offset,
+    input  logic [                  16:0] pass_lines,
+    input  logic [                   9:0] pass_rows,
+    output logic                          pass_done,
 
-    input  logic                                   line_valid,
-    output logic                                   line_pop,
-    input  logic [8*jm_spad_line_bytes(BUILD)-1:0] line_data,
+    input  logic                    line_valid,
+    output logic                    line_pop,
+    input  logic [8*LINE_BYTES-1:0] line_data,
 
-    output logic                                   row_valid,
-    input  logic                                   row_pop,
-    output logic [8*jm_spad_line_bytes(BUILD)-1:0] row_data
+    output logic                    row_valid,
+    input  logic                    row_pop,
+    output logic [8*LINE_BYTES-1:0] row_data
 );
 
-  localparam int unsigned LINE_BYTES = jm_spad_line_bytes(BUILD);
   localparam int unsigned NIBBLES = 2 * LINE_BYTES;
   localparam int unsigned DEPTH = 2 * LINE_BYTES;
   localparam int unsigned ROW_IDX_W = $clog2(DEPTH);
