@@ -13,11 +13,11 @@ PNR_LARGE := BUILD jm_pkg::JM_BUILD_LARGE
 
 # whole units first, then the parts of the units past 40,000 cells
 PNR_UNITS := regs sb axi_mst axi_mst_large seq seq_large \
-	dma_intake dma_agen_rd dma_agen_wr dma_rd_pack dma_wr_pack dma_wr_buf \
+	dma_intake dma_agen_rd dma_agen_wr dma_rd_pack dma_wr_pack \
 	cmd_fetch cmd_decode cmd_control cmd_write cmd_retire cmd_ranges cmd_queue \
-	feed_walk feed_reader feed_pick feed_launch feed_skew feed_wt feed_tpose feed_wtcol \
+	feed_walk feed_reader feed_pick feed_launch feed_skew feed_wt feed_wtcol \
 	spad pe pe_col colred_col colred_col_large acc_slice acc_slice_large \
-	vpu_intake vpu_vec vpu_src vpu_rd vpu_issue vpu_lane_in vpu_lane_out vpu_reduce vpu_out \
+	vpu_intake vpu_vec vpu_rd vpu_issue vpu_lane_in vpu_lane_out vpu_reduce vpu_out \
 	sfu_reduce sfu_operands cordic_stage sfu_round
 
 # units of up to 40,000 cells, whole
@@ -51,8 +51,6 @@ pnr_design_dma_rd_pack := jm_dma_rd_pack
 pnr_params_dma_rd_pack := $(PNR_SMALL)
 pnr_design_dma_wr_pack := jm_dma_wr_pack
 pnr_params_dma_wr_pack := $(PNR_SMALL)
-pnr_design_dma_wr_buf := jm_dma_wr_buf
-pnr_params_dma_wr_buf := $(PNR_SMALL)
 
 # command processor, by file. The queue row is the DMA queue, the default type of
 # jm_cmd_queue, because a type parameter cannot be set from the flow
@@ -81,8 +79,6 @@ pnr_design_feed_skew := jm_feed_skew
 pnr_params_feed_skew := $(PNR_SMALL)
 pnr_design_feed_wt := jm_feed_wt
 pnr_params_feed_wt := $(PNR_SMALL)
-pnr_design_feed_tpose := jm_feed_tpose
-pnr_params_feed_tpose := $(PNR_SMALL)
 pnr_design_feed_wtcol := jm_feed_wtcol
 pnr_params_feed_wtcol := $(PNR_SMALL)
 
@@ -108,8 +104,6 @@ pnr_design_vpu_intake := jm_vpu_intake
 pnr_params_vpu_intake := $(PNR_SMALL)
 pnr_design_vpu_vec := jm_vpu_vec
 pnr_params_vpu_vec := COLS 16 $(pnr_vpu_lines)
-pnr_design_vpu_src := jm_vpu_src
-pnr_params_vpu_src := $(pnr_vpu_lines) HOLD_LINES jm_vpu_pkg::HOLD_LINES
 pnr_design_vpu_rd := jm_vpu_rd
 pnr_params_vpu_rd := $(PNR_SMALL)
 pnr_design_vpu_issue := jm_vpu_issue
@@ -129,6 +123,16 @@ pnr_design_sfu_operands := jm_sfu_operands
 pnr_design_cordic_stage := jm_sfu_stage
 pnr_params_cordic_stage := ITERATION 1
 pnr_design_sfu_round := jm_sfu_round
+
+# storage arrays past 40,000 cells, with fewer or narrower entries through a module
+# parameter whose default is the product's size
+PNR_UNITS += dma_wr_buf vpu_src feed_tpose
+pnr_design_dma_wr_buf := jm_dma_wr_buf
+pnr_params_dma_wr_buf := $(PNR_SMALL) BURST_BEATS 2
+pnr_design_vpu_src := jm_vpu_src
+pnr_params_vpu_src := $(pnr_vpu_lines) HOLD_LINES jm_vpu_pkg::HOLD_LINES DEPTH 2
+pnr_design_feed_tpose := jm_feed_tpose
+pnr_params_feed_tpose := $(PNR_SMALL) LINE_BYTES 8
 
 PNR_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/pnr_corners.tcl \
 	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f)
