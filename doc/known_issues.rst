@@ -634,24 +634,12 @@ no result.
        ``cmd_fetch`` (31,317), ``cmd_decode`` (45,835), ``feed_wtcol``
        (36,045), ``spad`` (52,722), ``pe_col`` (about 37,600) and
        ``acc_slice_large`` (32,891) need an hour or more each.
-   * - ``dma_wr_buf``
-     - Not run. The write burst buffer of the DMA is 91,894 cells in the
-       flow's synthesis (commit f813bef), past 40,000. Its storage is
-       three bursts of beats in flops, its only module below is a FIFO
-       with a type parameter, and ``jm_dma_wr_buf`` has no parameter that
-       gives a reduced size with the same structure.
-   * - ``vpu_src``
-     - Not run. The source lines of the post-processor are 49,442 cells
-       in the flow's synthesis (commit f813bef), past 40,000, mostly the
-       flops of its four stream FIFOs (8 lines of 256 bits each). Its
-       modules below are the FIFO and RAM wrappers, and no parameter
-       shrinks the FIFOs.
-   * - ``feed_tpose``
-     - Not run. The transpose buffer is 173,720 cells in ``make synth``
-       (32,768 bits of flops), past 40,000, and ``jm_feed_tpose`` has no
-       parameter that gives a reduced size with the same structure. Laid
-       out whole it would need about 50 GB at the flow's 18 GB for 60,000
-       cells.
+   * - ``dma_wr_buf``, ``vpu_src``, ``feed_tpose``
+     - Not run, queued. These storage arrays are past 40,000 cells and
+       are laid out at a reduced size (``syn/README.rst``, Reduced
+       sizes). A reduced row has fewer or narrower storage entries and
+       shorter muxes than the product, so the storage paths at full size
+       are timed only by ``make synth``.
    * - Logic outside the submodules of a split unit
      - The dispatch and release logic and the matmul and post-process
        queues of ``jm_cmd``, the command and order FIFOs of ``jm_dma``

@@ -201,7 +201,7 @@ packages.
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | met, 0.250 ns at commit 36187e2, on the command processor's status path, blocks as timing models (`syn/README.rst`, Results) | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | met, 0.246 ns at commit 36187e2, on the command processor's status path, blocks as timing models (`syn/README.rst`, Results) | `make synth` |
-| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56), the range checks of the command processor (commit 424e0f4) three parts of the DMA (the read and write address generators and the write data packing, commits f813bef to e88ea57) and the control, record writes and retirement of the command processor (commits e24e178, c41bc5c and 786f765) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard and the DMA's descriptor intake have no result, because the out-of-memory killer of the shared machine stopped their detailed routers, the large AXI master stopped at pin placement, two parts past 40,000 cells have no reduced size, and the other rows were not run in the time available (see Layout below). | `make pnr` |
+| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56), the range checks of the command processor (commit 424e0f4) three parts of the DMA (the read and write address generators and the write data packing, commits f813bef to e88ea57) and the control, record writes and retirement of the command processor (commits e24e178, c41bc5c and 786f765) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard and the DMA's descriptor intake have no result, because the out-of-memory killer of the shared machine stopped their detailed routers, the large AXI master stopped at pin placement, three storage arrays at a reduced size are queued, and the other rows were not run in the time available (see Layout below). | `make pnr` |
 | Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 20 of the 22 unit and block netlists passed the X check (netlists of commit 36187e2 for the feeder and of unchanged RTL for the rest, `make gates-x`). The Icarus compile of the PE array was stopped by the 45-minute time-out at 5.8 GB, and the post-processor with its lanes, put at about 13 GB, was not run with more than 5 GB. `gemm_s8_s8` passed on the RTL top with every unit but the PE array as netlists, the lanes as RTL, in four builds (`make gates-mixed`). The top netlist of commit 36187e2 (2,633,193 cells) does not build in Verilator within 20 GB (killed at 20.4 GB, `make gates-top`), and the largest one that fits, the top netlist with the PE array and the lanes as RTL (1,099,881 cells, 11.4 GB), passed `gemm_s8_s8` in 50,085 cycles (`make gates-part`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,205 of 3,243) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 91635e4 | `make coverage` in `.ci/run` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the top-level tests of the large build | 90% of each | 98.5% of lines (3,186 of 3,234) and 96.9% of branches (1,793 of 1,850), 151 of 151 cover points hit, commit 36187e2, by unit below. `mm_dr7_u8_mem` is left out (`doc/known_issues.rst`, Verification) | `make coverage-large`, outside CI |
@@ -248,10 +248,10 @@ and no setup or hold slack (recovery and removal included) is negative
 at the slow (WC) or the fast (BC) corner. `make pnr-<unit>` lays out one
 row and `make pnr-report` prints the table. A unit of up to 40,000 cells
 is laid out whole, and a larger one as its submodules, one row for each
-module file, or as one of its repeated parts where it is an array.
-`syn/README.rst` (Layout) gives the module and parameters of each row and
-the logic of the split units that is in no row. The target runs outside
-CI.
+module file, as one of its repeated parts where it is an array, or at a
+reduced size where it is a storage array. `syn/README.rst` (Layout)
+gives the module and parameters of each row and the logic of the split
+units that is in no row. The target runs outside CI.
 
 Slack is in ns, and cells include the buffers added by the flow. The
 figures of each row were measured by `make pnr-<row>` on the commit
@@ -271,7 +271,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `dma_agen_wr` | DMA: write address generator | 4ae8796 | 4,936 | 0.413 | 0.066 | 0.830 | 0.037 | 2.5 GB, 15 min | pass |
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_wr_pack` | DMA: write data packing | e88ea57 | 7,275 | 0.445 | 0.071 | 0.768 | 0.034 | 3.5 GB, 32 min | pass |
-| `dma_wr_buf` | DMA: write burst buffer | not run |  |  |  |  |  |  | not run, 91,894 cells in the flow's synthesis, past 40,000, and it has no parameter for a reduced size |
+| `dma_wr_buf` | DMA: write burst buffer, reduced to 2 of its 32 beats per burst | not run |  |  |  |  |  |  | not run, queued |
 | `cmd_fetch` | command processor: fetch | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_control` | command processor: control | e24e178 | 9,875 | 0.406 | 0.078 | 0.754 | 0.033 | 3.7 GB, 19 min | pass |
@@ -285,7 +285,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `feed_launch` | feeder: launcher | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_skew` | feeder: skew | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_wt` | feeder: weight path | not run |  |  |  |  |  |  | not run in the time available |
-| `feed_tpose` | feeder: transpose buffer | not run |  |  |  |  |  |  | not run, 173,720 cells in `make synth`, past 40,000, and it has no parameter for a reduced size |
+| `feed_tpose` | feeder: transpose buffer, reduced to 8-byte lines | not run |  |  |  |  |  |  | not run, queued |
 | `feed_wtcol` | feeder: column buffer for transposed B | not run |  |  |  |  |  |  | not run in the time available |
 | `spad` | scratchpad, whole, 32 `fakeram7_256x256` | not run |  |  |  |  |  |  | not run in the time available: 52,722 cells, an hour or more without other large jobs on the machine |
 | `pe` | one PE of the array | 94ee7ef | 2,941 | 0.245 | 0.015 | 0.970 | 0.006 | 3.3 GB, 34 min | pass (earlier SDC) |
@@ -296,7 +296,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `acc_slice_large` | one of 32 accumulator slices, large build | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_intake` | post-processor: drain intake | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_vec` | post-processor: channel vectors | not run |  |  |  |  |  |  | not run in the time available |
-| `vpu_src` | post-processor: source lines | not run |  |  |  |  |  |  | not run, 49,442 cells in the flow's synthesis, past 40,000, and it has no parameter for a reduced size |
+| `vpu_src` | post-processor: source lines, reduced to line queues of 2 lines | not run |  |  |  |  |  |  | not run, queued |
 | `vpu_rd` | post-processor: scratchpad reads | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_issue` | post-processor: issue | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run in the time available |
