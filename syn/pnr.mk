@@ -134,8 +134,6 @@ pnr_params_vpu_src := $(pnr_vpu_lines) HOLD_LINES jm_vpu_pkg::HOLD_LINES DEPTH 2
 pnr_design_feed_tpose := jm_feed_tpose
 pnr_params_feed_tpose := $(PNR_SMALL) LINE_BYTES 8
 
-PNR_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/pnr_corners.tcl \
-
 # the logic of the split units outside the rows above, each parent with its children
 # that have rows of their own removed, their connections becoming ports of the row.
 # The command processor keeps its three engine queues, so the DMA queue is also in
