@@ -641,16 +641,20 @@ no result.
        shorter muxes than the product, so the storage paths at full size
        are timed only by ``make synth``.
    * - Logic outside the submodules of a split unit
-     - The dispatch and release logic and the matmul and post-process
-       queues of ``jm_cmd``, the command and order FIFOs of ``jm_dma``
-       and the FIFOs of its two engines (``jm_dma_rd``, ``jm_dma_wr``),
-       the scale queue of ``jm_feed`` and the control pipes of ``jm_vpu``
-       and of its output lanes (``jm_vpu_lanes_out``) are in no row of
-       ``make pnr``. The flow lays out a whole module
-       with parameters that it can set, and these parts are either logic
-       of the parent module itself or instances of ``jm_cmd_queue`` and
-       ``jm_fifo`` whose parameter is a type. They are timed only in
-       ``make synth``, inside their units.
+     - In cut rows (``cmd``, ``dma``, ``dma_rd``, ``dma_wr``, ``feed``,
+       ``pe_array``, ``colred``, ``acc``, ``vpu``, ``vpu_lanes_out``),
+       each the parent module with the children that have rows removed.
+       These rows are queued and have not been laid out. The
+       ports of a cut carry the port budget of the interface
+       specification, an assumption and not the timing of the removed
+       neighbour. A cut row can hold logic that constants from the
+       removed children remove in the whole unit, and its pins need a
+       die of 0.4 to 20% utilization (``syn/README.rst``, Cut rows).
+       The large build's parents have no rows. ``cmd_decode`` stays
+       whole, because its registers cut from its two combinational
+       stages were 67,261 cells against 45,154 for the whole module.
+       The row of the reset synchronizer (``reset_sync``) is queued
+       too.
 
 The DMA alone is 221,503 cells in ``make synth`` (small build), past
 40,000, and its engines are past it too (67,023 cells for ``jm_dma_rd``

@@ -249,9 +249,12 @@ at the slow (WC) or the fast (BC) corner. `make pnr-<unit>` lays out one
 row and `make pnr-report` prints the table. A unit of up to 40,000 cells
 is laid out whole, and a larger one as its submodules, one row for each
 module file, as one of its repeated parts where it is an array, or at a
-reduced size where it is a storage array. `syn/README.rst` (Layout)
-gives the module and parameters of each row and the logic of the split
-units that is in no row. The target runs outside CI.
+reduced size where it is a storage array. The logic that a split unit
+holds outside those submodules is a cut row, the parent module with the
+submodules that have rows removed and their connections made ports of
+the row. `make pnr-synth-<row>` sizes a row by the flow's synthesis
+alone. `syn/README.rst` (Layout) gives the module and parameters of each
+row and the logic that is in no row. The target runs outside CI.
 
 Slack is in ns, and cells include the buffers added by the flow. The
 figures of each row were measured by `make pnr-<row>` on the commit
@@ -307,6 +310,17 @@ minimum input delay was 0, and have not been laid out again since.
 | `sfu_operands` | special-function lane: operand set-up | not run |  |  |  |  |  |  | not run in the time available |
 | `cordic_stage` | special-function lane: one of 73 CORDIC stages | 9af71e2 | 3,691 | 0.272 | 0.021 | 0.956 | 0.001 | not recorded, 46 min | pass (earlier SDC) |
 | `sfu_round` | special-function lane: rounding | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd` | command processor outside its rows, with the three engine queues | not run |  |  |  |  |  |  | queued |
+| `dma` | DMA outside its two engines | not run |  |  |  |  |  |  | queued |
+| `dma_rd` | DMA read engine outside its intake, address generator and packing | not run |  |  |  |  |  |  | queued |
+| `dma_wr` | DMA write engine outside its intake, address generator, packing and burst buffer | not run |  |  |  |  |  |  | queued |
+| `feed` | feeder outside its rows | not run |  |  |  |  |  |  | queued |
+| `pe_array` | PE array outside its 16 columns | not run |  |  |  |  |  |  | queued |
+| `colred` | column reduction outside its 16 columns | not run |  |  |  |  |  |  | queued |
+| `acc` | accumulator outside its 8 slices | not run |  |  |  |  |  |  | queued |
+| `vpu` | post-processor outside its rows and special-function lanes | not run |  |  |  |  |  |  | queued |
+| `vpu_lanes_out` | post-processor: output lanes outside the four lanes and the reduction | not run |  |  |  |  |  |  | queued |
+| `reset_sync` | reset synchronizer, whole | not run |  |  |  |  |  |  | queued |
 
 `doc/known_issues.rst` (Layout) lists every row that does not pass or
 was not run, with its reason.
