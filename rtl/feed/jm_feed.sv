@@ -613,7 +613,7 @@ module jm_feed
       wt_loaded_q <= 1'b0;
     end else if (cmd_eng_abort) begin
       wt_loaded_q <= 1'b0;
-    end else begin
+    end else if (wt_wr_done || wt_loaded_q) begin
       wt_loaded_q <= wt_wr_done;
     end
   end
