@@ -100,6 +100,8 @@ The weight writer collects the B scale groups of a pass into a register of C gro
 
 A bank can be written from the cycle after the last row of the previous pass on that bank was launched. The B scales are presented on ``feed_colred_bscale`` in the cycle of the first weight write, with the same bank, so they follow the launch-time rule of the weights. The last write marks the bank loaded, and the first row of the pass can be launched in the next cycle. Weights of the next pass thus load while the current pass streams.
 
+``feed_seq_wt_loaded`` pulses from a flop in the cycle after the last weight write of each pass. ``feed_seq_idle`` leaves this pulse out. The pass cannot launch its last row before that cycle, and its queue entry is freed only after the last row, so the feeder is not idle while the pulse is pending. ``jm_feed_chk`` asserts this in ``make test-feed`` and the top-level tests.
+
 In the small build the writer keeps two rules of the split mode. An FP8 weight write to a bank waits until 8 cycles after the last unsplit row on that bank was launched, and an FP8 write to row r is not made exactly 8 cycles after a write of another format to row r.
 
 Transposed weights

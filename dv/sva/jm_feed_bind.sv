@@ -7,6 +7,8 @@ bind jm_feed jm_feed_chk #(
     .seq_feed_pass_valid (seq_feed_pass_valid),
     .seq_feed_pass_ready (seq_feed_pass_ready),
     .seq_feed_pass       (seq_feed_pass),
+    .feed_seq_idle       (feed_seq_idle),
+    .wt_loaded           (wt_loaded_q),
     .feed_array_tag      (feed_array_tag),
     .feed_array_wt       (feed_array_wt),
     .feed_colred_bscale  (feed_colred_bscale),

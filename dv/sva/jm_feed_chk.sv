@@ -10,6 +10,8 @@ module jm_feed_chk
     input logic     seq_feed_pass_valid,
     input logic     seq_feed_pass_ready,
     input jm_pass_t seq_feed_pass,
+    input logic     feed_seq_idle,
+    input logic     wt_loaded,
 
     input jm_cfg#(BUILD)::row_tag_t feed_array_tag,
     input jm_cfg#(BUILD)::wt_row_t  feed_array_wt,
@@ -138,6 +140,11 @@ module jm_feed_chk
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
       feed_array_wt.valid |-> !written_q[feed_array_wt.bank][feed_array_wt.row])
   else $error("weight row written twice for one pass");
+
+  // The idle output leaves out the registered load event. The event is set the cycle after the
+  // last weight write of a pass, and that pass cannot finish launching before then.
+  assert property (@(posedge clk) disable iff (!rst_n) feed_seq_idle |-> !wt_loaded)
+  else $error("feeder idle with a weight-loaded event pending");
 
   // pass geometry the feeder relies on
   assert property (@(posedge clk) disable iff (!rst_n)
