@@ -136,6 +136,7 @@ module tb_seq
   int released_commands = 0;
   jm_pass_t live_fields[$];
   int errors = 0;
+  int first_error_cycle = 0;
   int cyc = 0;
   int done_count = 0;
   jm_done_t last_done;
@@ -148,6 +149,7 @@ module tb_seq
   int ramp_tiles = 0;
 
   function automatic void fail(string text);
+    if (errors == 0) first_error_cycle = cyc;
     errors++;
     if (errors < 20) $display("ERROR cycle %0d: %s", cyc, text);
   endfunction
@@ -743,11 +745,21 @@ module tb_seq
   // cycle watchdog, so that a hang fails the run instead of running into the wall clock
   localparam int WATCHDOG_CYCLES = 20_000_000;
 
+  // A failing run stops this long after its first error. The waits for done and idle would
+  // otherwise let a hang behind the error run on to the watchdog.
+  localparam int ERROR_TAIL_CYCLES = 20_000;
+
   always @(posedge clk) begin
     if (cyc >= WATCHDOG_CYCLES) begin
       $display("ERROR cycle %0d: watchdog, the run did not end", cyc);
       $display("FAIL tb_seq");
-      $finish;
+      $fatal(1, "FAIL watchdog");
+    end
+    if (errors != 0 && cyc - first_error_cycle >= ERROR_TAIL_CYCLES) begin
+      $display("[tb_seq] stopped at cycle %0d, %0d cycles after the first error, with %0d errors",
+               cyc, ERROR_TAIL_CYCLES, errors);
+      $display("FAIL tb_seq");
+      $fatal(1, "FAIL");
     end
   end
 
@@ -1127,6 +1139,7 @@ module tb_seq
       rate_run(C_MEM_INT32, 256, SPAD / 2048, 4, 0);
       rate_run(C_MEM_INT32, 256, SPAD / 4096, 4, 1);
       $display("[tb_seq] %0d errors", errors);
+      if (errors != 0) $fatal(1, "FAIL");
       $finish;
     end
     for (int index = 0; index < COMMANDS; index++) begin
@@ -1160,8 +1173,11 @@ module tb_seq
              released_commands);
     $display("[tb_seq] %0d planned with A resident, %0d with B in panels, %0d shorter tiles, %0d rows read, %0d errors",
              resident_commands, panel_commands, ramp_tiles, checked_rows, errors);
-    if (errors == 0) $display("PASS tb_seq");
-    else $display("FAIL tb_seq");
+    if (errors != 0) begin
+      $display("FAIL tb_seq");
+      $fatal(1, "FAIL");
+    end
+    $display("PASS tb_seq");
     $finish;
   end
 
