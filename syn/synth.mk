@@ -13,8 +13,10 @@ SYN_LIBERTY := $(addprefix $(SYN_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	fakeram7_256x256.lib fakeregfile_128x64.lib)
 
-SYN_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/keep_units.tcl \
-	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f)
+# The file list is expanded once here, for the prerequisites and for the flow. config.mk
+# would expand it with a shell call at every reference, many times in each flow step.
+SYN_VERILOG_FILES := $(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f)
+SYN_SOURCES := syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/keep_units.tcl $(SYN_VERILOG_FILES)
 
 # blocks timed on their own, then as timing models inside the tops
 SYN_UNITS := pe fp32_add colred_col_large colred_col_small acc_slice_large acc_slice_small
@@ -118,6 +120,7 @@ synth: $(foreach top,$(SYN_TOPS),$(SYN_DIR)/$(top).v) \
 # that Yosys writes on black-box instances, and strip_params.py removes them for OpenSTA
 syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) JM_VARIANT=$(1) \
+	VERILOG_FILES="$(addprefix $(CURDIR)/,$(SYN_VERILOG_FILES))" \
 	JM_DESIGN=$(syn_design_$(1)) JM_PARAMS="$(syn_params_$(1))" \
 	JM_BLACKBOXES="$(call syn_block_designs,$(1))" \
 	JM_KEEP_UNITS=$(if $(filter $(1),$(SYN_KEEP)),1,0) \
