@@ -1216,8 +1216,10 @@ Perf on ``gemm_s8_s8`` put 98% of a top-level run in the Verilated model,
 and -O2 and -Os made the top-level runs slower, so no compiler setting
 of the harness was found that shortens them. The sequencer testbench's
 inlined initial block is one coroutine of 13.7 MB, which dominates its
-build, and its seeds of a hanging mutant run to the 20,000,000-cycle
-watchdog after the first error. Neither was changed.
+build, and was not changed. Its seeds of a hanging mutant ran to the
+20,000,000-cycle watchdog after the first error. From commit e45a60e a
+failing run stops 20,000 cycles after its first error
+(``dv/mutants/README.rst``).
 
 The control testbench is compiled at -O0, because its build outweighs
 its runs. Built and run by hand with the flags of ``make test-ctrl`` on
