@@ -359,7 +359,7 @@ package jm_pkg;
 
   typedef struct packed {
     logic [CMD_ID_W-1:0] id;
-    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0]   slot;
   } jm_job_t;
 
   // scoreboard regions that a unit releases before its command completes
