@@ -91,7 +91,7 @@ module jm_feed_launch
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         unsplit_q <= '0;
-      end else begin
+      end else if ((go && !split) || (unsplit_q != '0)) begin
         unsplit_q <= {unsplit_q[EARLY-2:0], go && !split};
       end
     end
@@ -169,7 +169,9 @@ module jm_feed_launch
       hist_q   <= '0;
       window_q <= '0;
     end else begin
-      hist_q <= {hist_q[HIST-2:0], go};
+      if (go || (hist_q != '0)) begin
+        hist_q <= {hist_q[HIST-2:0], go};
+      end
       if (go != hist_q[HIST-1]) begin
         window_q <= go ? window_q + 1'b1 : window_q - 1'b1;
       end

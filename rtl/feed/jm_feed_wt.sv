@@ -281,7 +281,9 @@ module jm_feed_wt
       bscale_q <= '0;
     end else begin
       wt_q <= wt_next;
-      bscale_q.valid <= go && (row_q == '0);
+      if ((go && (row_q == '0)) || bscale_q.valid) begin
+        bscale_q.valid <= go && (row_q == '0);
+      end
       if (go && (row_q == '0)) begin
         bscale_q.bank  <= pass_bank;
         bscale_q.scale <= scale_q;

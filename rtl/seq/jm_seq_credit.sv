@@ -102,8 +102,12 @@ module jm_seq_credit
       a_credit_q <= 2'(SLOTS);
       b_credit_q <= 2'(SLOTS);
     end else begin
-      a_credit_q <= a_credit_q - a_take + (a_mark_release ? a_mark_head.count : 2'd0);
-      b_credit_q <= b_credit_q - 2'(b_take) + 2'(b_mark_release);
+      if ((a_take != '0) || a_mark_release) begin
+        a_credit_q <= a_credit_q - a_take + (a_mark_release ? a_mark_head.count : 2'd0);
+      end
+      if (b_take || b_mark_release) begin
+        b_credit_q <= b_credit_q - 2'(b_take) + 2'(b_mark_release);
+      end
     end
   end
 

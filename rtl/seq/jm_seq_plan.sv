@@ -367,7 +367,7 @@ module jm_seq_plan
       valid_q <= '0;
     end else if (abort) begin
       valid_q <= '0;
-    end else begin
+    end else if (start || (valid_q != '0)) begin
       valid_q <= {valid_q[3:0], start};
     end
   end
@@ -378,7 +378,7 @@ module jm_seq_plan
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= 1'b0;
-    end else begin
+    end else if (valid_q[4] || done_q) begin
       done_q <= valid_q[4] && !abort;
     end
   end

@@ -110,7 +110,9 @@ module jm_seq_release
         second_q  <= 1'b0;
         release_q <= '0;
       end else begin
-        release_q.valid <= fire;
+        if (fire || release_q.valid) begin
+          release_q.valid <= fire;
+        end
         if (fire) begin
           second_q <= !second_q;
           release_q.id <= head.id;

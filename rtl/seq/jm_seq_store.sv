@@ -92,8 +92,10 @@ module jm_seq_store
       rows_ready_q <= '0;
       store_row_q  <= '0;
     end else begin
-      rows_ready_q <= rows_ready_q + READY_W'(row_written)
-          - (store_pop ? READY_W'(store_rows) : READY_W'(0));
+      if (row_written || store_pop) begin
+        rows_ready_q <= rows_ready_q + READY_W'(row_written)
+            - (store_pop ? READY_W'(store_rows) : READY_W'(0));
+      end
       if (store_pop) begin
         store_row_q <= store_group_last ? 10'd0 : store_row_q + 10'(GROUP_ROWS);
         group_mem_addr_q <= store_mem_addr
@@ -128,7 +130,7 @@ module jm_seq_store
       c_credit_q <= c_unit_t'(C_UNITS);
     end else if (abort) begin
       c_credit_q <= c_unit_t'(C_UNITS);
-    end else begin
+    end else if (c_credit_take || c_credit_return) begin
       c_credit_q <= c_credit_q - (c_credit_take ? c_credit_units : '0)
           + (c_credit_return ? c_return_units : '0);
     end
