@@ -1067,6 +1067,24 @@ Verification
      - The specification sets them at the halt, and the abort prevents the
        halt. ``ctl_abort_halt_drain`` accepts ERR_CAUSE 0 or the cause of
        the failing command and does not read ERR_INDEX or ERR_ADDR.
+   * - House style of the RTL
+     - Read at commit d3dc86a with a script over every ``always_ff`` block
+       and with ``verible-verilog-format`` (default settings) on every
+       file, which no make target runs. Every file holds one module or
+       package, every struct is packed and every file is formatted. The
+       registers without a reset were checked by name only and hold data.
+       About 100 register assignments still load in every cycle without
+       an enable: the valid bits and delay lines of pipelines (accumulator
+       slice, PE array, column reduction, scratchpad, special-function
+       unit, post-processor, the feeder's readers and skew), the feeder's
+       launch and weight registers, whose next value is zero without a
+       launch or a write, the split-rule history of the weight writer, the
+       sequencer's DMA offer flags, the AXI register slice, and counters
+       and status bits of ``jm_regs``, ``jm_sb``, ``jm_dma``,
+       ``jm_dma_pair_fifo`` and the command processor. About 330
+       declarations use literal widths, most of them the field widths of
+       the command and record layouts in ``jm_pkg.sv`` and of FP32 fields
+       in the arithmetic units.
    * - Target
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
