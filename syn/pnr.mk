@@ -108,6 +108,8 @@ pnr_design_vpu_rd := jm_vpu_rd
 pnr_params_vpu_rd := $(PNR_SMALL)
 pnr_design_vpu_issue := jm_vpu_issue
 pnr_params_vpu_issue := $(PNR_SMALL)
+# 2,034 pins need a perimeter of 196 um, and 40% utilization gives 162 um
+pnr_flow_vpu_issue := CORE_UTILIZATION=25
 pnr_design_vpu_lane_in := jm_vpu_lane_in
 # the output lanes with their row reduction are 59,448 cells, so one lane and the
 # reduction are laid out apart. One output lane stands for the four
