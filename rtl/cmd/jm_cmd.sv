@@ -310,8 +310,17 @@ module jm_cmd
   jm_mm_desc_t mm_push_desc;
   jm_pp_desc_t pp_push_desc;
 
+  logic [RETIRE_DEPTH-1:0] pending_q;
+  logic all_done;
+  logic fence_issue;
+  logic fence_held_q;
+  logic [CMD_ID_W-1:0] fence_id_q;
+  logic fence_hold;
+
   assign rq_full = (rq_count == RQ_COUNT_W'(RETIRE_DEPTH));
   assign all_retired = (rq_count == '0) && !sig_busy_q;
+  assign all_done = (pending_q == '0);
+  assign fence_hold = fence_held_q && (rq_rd != fence_id_q);
   assign can_issue = (ctl.state == CMD_RUN) && !ctl.stop && !ctl.abort_req && dec_valid &&
       !rq_full && !sig_busy_q;
   assign wait_sem = sem[dec.sem];
@@ -346,7 +355,7 @@ module jm_cmd
     if (can_issue) begin
       case (dec.kind)
         KIND_DMA, KIND_MM, KIND_PP: begin
-          if (ranges_ready && queue_push_ready[engine_of(dec.kind)]) begin
+          if (ranges_ready && queue_push_ready[engine_of(dec.kind)] && !fence_hold) begin
             dec_ready = 1'b1;
             queue_push[engine_of(dec.kind)] = 1'b1;
             ranges_valid = 1'b1;
@@ -369,7 +378,7 @@ module jm_cmd
           end
         end
         KIND_FENCE: begin
-          if (all_retired) begin
+          if (all_done) begin
             dec_ready = 1'b1;
             rq_push   = 1'b1;
           end
@@ -403,6 +412,43 @@ module jm_cmd
         rq_push_entry.cause  = wr_rsp_resp[0] ? CAUSE_WRITE_DECERR : CAUSE_WRITE_SLVERR;
         rq_push_entry.addr   = wr_rsp_addr;
       end
+    end
+  end
+
+  assign fence_issue = can_issue && (dec.kind == KIND_FENCE) && all_done;
+
+  // engine commands not yet done, by retirement id
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else if (ctl.state == CMD_FINISH) begin
+      pending_q <= '0;
+    end else begin
+      for (int e = 0; e < CMD_ENGINES; e++) begin
+        if (done_valid[e]) begin
+          pending_q[done[e].job.id] <= 1'b0;
+        end
+      end
+      if (rq_push && rq_push_entry.pending) begin
+        pending_q[rq_wr] <= 1'b1;
+      end
+    end
+  end
+
+  // A fence goes out once every earlier command is done, with their records still in flight,
+  // because records of one ID land in ring order. Engine commands behind it wait until the
+  // fence is the oldest entry, so their memory accesses still follow every earlier record.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_held_q <= 1'b0;
+      fence_id_q   <= '0;
+    end else if (ctl.state == CMD_FINISH) begin
+      fence_held_q <= 1'b0;
+    end else if (fence_issue) begin
+      fence_held_q <= 1'b1;
+      fence_id_q   <= rq_wr;
+    end else if (rq_rd == fence_id_q) begin
+      fence_held_q <= 1'b0;
     end
   end
 

@@ -11,6 +11,8 @@ typedef struct {
   bit engine;
   bit dispatched;
   bit finished;
+  bit after_fence;
+  int unsigned fence_slot;
   tb_range_t ranges[$];
 } tb_command_t;
 
@@ -19,6 +21,8 @@ int unsigned command_order = 0;
 longint unsigned overlap_cycles = 0;
 longint unsigned grant_wait_cycles = 0;
 int unsigned order_errors = 0;
+bit fence_seen = 1'b0;
+int unsigned fence_slot = 0;
 
 function automatic void add_range(ref tb_range_t ranges[$], input longint unsigned base,
                                   input longint unsigned bytes, input bit write);
@@ -39,6 +43,9 @@ function automatic void note_command(int unsigned slot, logic [CMD_BITS-1:0] dat
   pp = jm_cmd_pp_t'(data);
   command.order = command_order++;
   command.engine = 1'b0;
+  if (fence_seen && fence_slot == slot) fence_seen = 1'b0;
+  command.after_fence = fence_seen;
+  command.fence_slot = fence_slot;
   case (data[7:0])
     8'(OP_LOAD), 8'(OP_STORE): begin
       command.engine = 1'b1;
@@ -65,6 +72,10 @@ function automatic void note_command(int unsigned slot, logic [CMD_BITS-1:0] dat
       add_range(command.ranges, pp.dst_addr,
                 longint'(pp.rows_minus1) * pp.dst_stride + 2 * (longint'(pp.cols_minus1) + 1),
                 1'b1);
+    end
+    8'(OP_FENCE): begin
+      fence_seen = 1'b1;
+      fence_slot = slot;
     end
     default: ;
   endcase
@@ -98,6 +109,15 @@ task automatic check_dispatch(input string engine, input int unsigned slot);
                      engine, slot, other));
     end
   end
+  // every command before the latest fence has retired, so RING_HEAD lies from that fence up to
+  // this command
+  if (commands[slot].after_fence &&
+      ((u_cmd.cmd_regs_status.head - SLOT_W'(commands[slot].fence_slot)) & SLOT_W'(ring_slots() - 1)) >
+      ((SLOT_W'(slot) - SLOT_W'(commands[slot].fence_slot)) & SLOT_W'(ring_slots() - 1))) begin
+    order_errors++;
+    fail($sformatf("%s took slot %0d behind the fence in slot %0d with RING_HEAD at %0d", engine,
+                   slot, commands[slot].fence_slot, u_cmd.cmd_regs_status.head));
+  end
   commands[slot].dispatched = 1'b1;
 endtask
 
@@ -124,4 +144,5 @@ end
 
 function automatic void forget_commands();
   commands.delete();
+  fence_seen = 1'b0;
 endfunction

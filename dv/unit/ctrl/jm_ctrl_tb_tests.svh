@@ -337,8 +337,19 @@ task automatic test_record_error();
   wait_idle();
   begin
     expect_t later[$];
+    jm_record_t record;
     later   = expects[1:2];
     expects = expects[0:0];
+    // the fence behind the failed record can write its record before the failure is known, and
+    // the interface allows it to land
+    if (peek_record(2) !== '1) begin
+      record = jm_record_t'(peek_record(2));
+      $display("  the record of the fence in slot 2 landed");
+      if (record.slot !== 16'd2 || record.tag !== 16'h6002 || record.status !== STAT_DONE ||
+          record.cause !== CAUSE_NONE || record.reserved !== 16'd0)
+        fail($sformatf("record error: slot 2 record %0h", peek_record(2)));
+      for (int i = 0; i < 8; i++) u_mem.poke(CQ_BASE + 16 + i, 8'hFF);
+    end
     check_records("record error");
     check_halt("record error", CAUSE_RECORD_SLVERR, 1, CQ_BASE + 8);
     rd_check(REG_RING_HEAD, 1);
@@ -612,13 +623,38 @@ task automatic test_records_pipelined();
   u_mem.max_latency = 20;
 endtask
 
-// waits on a zero semaphore with a memory that takes and answers every request at once, so the
-// issue rate is set by fetch, decode and the record writer
-task automatic test_issue_rate();
+// a ring of waits on a zero semaphore or of fences, issued back to back, in cycles per command
+task automatic issue_ring(input bit fences, input logic [15:0] tag_base, output real per_command);
   longint unsigned first = 0;
   longint unsigned last = 0;
   int unsigned issued = 0;
   int unsigned count = 200;
+  string name = "waits";
+  if (fences) name = "fences";
+  for (int i = 0; i < count; i++) begin
+    if (fences) push_cmd(misc_cmd(OP_FENCE, tag_base + 16'(i)), STAT_DONE);
+    else push_cmd(sem_cmd(OP_SEM_WAIT, tag_base + 16'(i), 4, 0), STAT_DONE);
+  end
+  doorbell();
+  while (issued < count) begin
+    @(negedge clk);
+    if (u_cmd.dec_valid && u_cmd.dec_ready) begin
+      if (issued == 0) first = cycles;
+      last = cycles;
+      issued++;
+    end
+  end
+  wait_idle();
+  check_records({name, " rate"});
+  per_command = real'(last - first) / real'(count - 1);
+  $display("  %0d %s issued in %0d cycles at latency %0d, %0.2f cycles per command", count, name,
+           last - first + 1, u_mem.min_latency, per_command);
+endtask
+
+// With a memory that takes and answers every request at once, waits and fences are issued at
+// the rate of fetch, decode and the record writer. A fence does not wait for the records of the
+// commands before it. The same rings at one cycle of memory latency are printed only.
+task automatic test_issue_rate();
   real per_command;
   real allowed;
   $display("test issue rate");
@@ -627,44 +663,20 @@ task automatic test_issue_rate();
   u_mem.max_latency = 0;
   u_mem.ready_percent = 100;
   u_mem.respond_percent = 100;
-  for (int i = 0; i < count; i++) push_cmd(sem_cmd(OP_SEM_WAIT, 16'(16'hF000 + i), 4, 0), STAT_DONE);
-  doorbell();
-  while (issued < count) begin
-    @(negedge clk);
-    if (u_cmd.dec_valid && u_cmd.dec_ready) begin
-      if (issued == 0) first = cycles;
-      last = cycles;
-      issued++;
-    end
-  end
-  wait_idle();
-  check_records("issue rate");
-  per_command = real'(last - first) / real'(count - 1);
   allowed = (BUILD == JM_BUILD_LARGE) ? 1.0 : 4.0;
-  $display("  %0d waits issued in %0d cycles, %0.2f cycles per command", count, last - first + 1,
-           per_command);
+  issue_ring(1'b0, 16'hF000, per_command);
   if (per_command > allowed)
-    fail($sformatf("%0.2f cycles per command, above the %0.0f of the specification", per_command,
-                   allowed));
+    fail($sformatf("waits at %0.2f cycles per command, above the %0.0f of the specification",
+                   per_command, allowed));
+  issue_ring(1'b1, 16'hF400, per_command);
+  if (per_command > allowed)
+    fail($sformatf("fences at %0.2f cycles per command, above the %0.0f of the specification",
+                   per_command, allowed));
 
-  // the same ring with one cycle of memory latency, printed only
   u_mem.min_latency = 1;
   u_mem.max_latency = 1;
-  issued = 0;
-  for (int i = 0; i < count; i++) push_cmd(sem_cmd(OP_SEM_WAIT, 16'(16'hF100 + i), 4, 0), STAT_DONE);
-  doorbell();
-  while (issued < count) begin
-    @(negedge clk);
-    if (u_cmd.dec_valid && u_cmd.dec_ready) begin
-      if (issued == 0) first = cycles;
-      last = cycles;
-      issued++;
-    end
-  end
-  wait_idle();
-  check_records("issue rate at latency 1");
-  $display("  at latency 1: %0d waits issued in %0d cycles, %0.2f cycles per command", count,
-           last - first + 1, real'(last - first) / real'(count - 1));
+  issue_ring(1'b0, 16'hF100, per_command);
+  issue_ring(1'b1, 16'hF500, per_command);
 
   u_mem.min_latency = 0;
   u_mem.ready_percent = 70;
