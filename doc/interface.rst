@@ -770,8 +770,19 @@ Fence and interrupt
 A fence (opcode 7, bytes 1 and 4 to 63 reserved) retires when every earlier
 command has retired. It also orders memory: every memory access of a
 command before the fence completes before any memory access of a command
-after it. An interrupt command (opcode 8, byte 4 bits [2:0] vector, the
-rest reserved) waits likewise, sets INT_STATUS bit ``vector`` and retires.
+after it. Completion records are the exception, because they are ordered
+among themselves (see Completion records). The fence writes its record as
+soon as every earlier command is complete, while the records of those
+commands may still wait for their responses, and it retires after them
+because their responses return first. A record of a later command that
+has no other memory access (a fence, a wait or a command that fails
+decode) is likewise not held back. A load, store, matmul or post-process
+after the fence is dispatched only once every command before the fence has
+retired, so its memory accesses follow their records too.
+
+An interrupt command (opcode 8, byte 4 bits [2:0] vector, the rest
+reserved) waits until every earlier command has retired, sets INT_STATUS
+bit ``vector`` and retires.
 
 Completion records
 ------------------
@@ -781,6 +792,19 @@ one single-beat AXI write with ID 0x8 whose WSTRB covers exactly those
 8 bytes. Records are written in ring order, and up to four record writes
 are outstanding at a time. RING_HEAD advances past a command and RETIRED
 increments when its record write returns OKAY.
+
+A command is complete when its own work has ended, which for a store, a
+matmul and a signal with mem_write includes the response to its last memory
+write. A record is written only after its command is complete and after the
+record of the command before it. The memory returns the responses of one ID
+in the order of the AW handshakes, so commands retire in ring order without
+a record waiting for the response to the one before it. The engine relies
+on the memory to make writes of one ID visible in that order too. A record
+therefore never becomes visible before the records of earlier commands, nor
+before the memory writes of any command before it, which were answered
+before the record was written. Software that needs a command to have
+retired reads RING_HEAD or RETIRED, or uses an interrupt command, which
+waits for the responses of every earlier record.
 
 .. list-table::
    :header-rows: 1

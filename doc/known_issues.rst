@@ -238,8 +238,11 @@ Failing tests
 
 The tests below fail and are listed in ``dv/tests/known_failures.txt``
 with their build, so ``make test-top`` and ``make test-top-large`` report
-them as known failures. ``cmd_rate_fences`` is the only test of
-``top_small.list`` that is listed.
+them as known failures. No test of ``top_small.list`` is listed.
+``cmd_rate_fences``, which failed at 7.00 cycles per fence on commit
+9912249 because every fence waited for the record response of the one
+before, passes at 4.00 since a fence waits only for earlier commands to
+complete (``make top-small-cmd_rate_fences``, commit e76e358).
 ``order_vector_reload``, which failed on commit 6ed2abe because a second
 matmul took the vector lines that the drain of the first had read,
 passes since the drain reuses vector lines only within one matmul
@@ -263,25 +266,6 @@ passes since the drain reuses vector lines only within one matmul
        beside a matmul. The feeder is served ahead of the DMA in every
        bank, and the large build's feeder reads more banks per cycle, so
        the DMA waits. The small build passes the same test.
-   * - ``cmd_rate_fences`` (small build, seed 1476, commit 6372ddd)
-     - A ring of 256 slots at 0x10000000 holding 255 fences (tags 0 to
-       254), completion records at 0x20000000, a memory that takes every
-       request at once and answers in the next cycle.
-     - The rate table of the specification gives one command per four
-       cycles on the small build (one per cycle on the large build) for
-       commands without a scratchpad range or memory access, naming a
-       fence with nothing outstanding. The record W beats came 7.00
-       cycles apart (the check fails at cycle 1,863 against a pass figure
-       of 4.21), and each record AW came 5 cycles after the B response of
-       the record before. Every fence is issued only after the fence
-       before it has retired, which needs its record's response. The
-       test reads the figure as a sustained rate for a ring of fences.
-       If "nothing outstanding" is meant to exclude a fence behind any
-       unretired command, the test is wrong and the specification gives
-       no sustained figure that a fence can reach. Either the design or
-       the wording of the rate table must change. The large build was
-       not run, and by the same round trip it cannot reach one fence per
-       cycle.
 
 Specification points decided by the model
 -----------------------------------------
@@ -1044,6 +1028,17 @@ Verification
        large build's figure for a row reduction over rows of eight beats
        (10 cycles per row, one idle cycle after every fourth beat) has
        not been measured.
+   * - Fences that do not wait for earlier records (commit e76e358)
+     - The large top has not run on this commit. The large build's rate
+       of one fence per cycle was measured only in ``make test-ctrl``
+       (1.00 cycles per fence at zero memory latency), and
+       ``cmd_rate_fences`` was not run on the large build. The testbench memories apply a write when
+       its W beats arrive, in the order of the AW handshakes, so a memory
+       that makes writes of one ID visible out of that order, which the
+       interface excludes, is not modelled, and no test sees a record
+       land before an earlier one. A host that reads the records of a
+       fence ring as they land therefore relies on that ordering of the
+       memory system.
    * - Margins of the row rate tests
      - ``pp_rate_normalize`` and ``pp_rate_reduce`` pass at 0.95 of the
        specified rate, so normalize passes with up to 1.47 extra cycles

@@ -69,15 +69,35 @@ A ring of short commands is not limited by decode. Fetch reserves buffer space f
      - the same ring at one cycle of memory latency
      - small
      - 4.00 (three seeds)
+   * - ``make test-ctrl``, issue rate
+     - 200 fences, memory latency of zero, every request taken and answered at once
+     - large
+     - 1.00 (three seeds)
+   * - ``make test-ctrl``, issue rate
+     - 200 fences, memory latency of zero, every request taken and answered at once
+     - small
+     - 4.00 (three seeds)
+   * - ``make test-ctrl``, issue rate
+     - 200 fences at one cycle of memory latency
+     - large
+     - 1.24 (three seeds)
+   * - ``make test-ctrl``, issue rate
+     - 200 fences at one cycle of memory latency
+     - small
+     - 4.00 (three seeds)
+   * - ``make top-small-cmd_rate_fences``
+     - 255 fences, memory latency of zero, always ready, first to last record W beat
+     - small
+     - 4.00
 
-The ``make test-ctrl`` rows were measured on commit b8f9d5d, and ``cmd_rate_waits`` gave 4.00 again on commit 6ed2abe. The test fails above one cycle per command on the large build and four on the small build at zero latency. At one cycle of latency a record returns five cycles after its address handshake, so four outstanding records allow four commands per five cycles on the large build. The top-level test ``cmd_rate_waits`` applies the same limits to the cycles between the first and the last record W beat of 255 waits.
+The ``make test-ctrl`` rows of waits were measured on commit b8f9d5d, and ``cmd_rate_waits`` gave 4.00 again on commit 6ed2abe. The rows of fences were measured on commit e76e358, where the waits gave the same figures again. Before that commit a fence waited for the record responses of the commands before it. The fence ring of ``make test-ctrl``, run on a copy holding the RTL of commit 9912249, took 7.00 cycles per command at zero latency on the small build (8.00 at one cycle of latency), and ``cmd_rate_fences`` gave 7.00 on that commit. The test fails above one cycle per command on the large build and four on the small build at zero latency. At one cycle of latency a record returns five cycles after its address handshake, so four outstanding records allow four commands per five cycles on the large build. The top-level test ``cmd_rate_waits`` applies the same limits to the cycles between the first and the last record W beat of 255 waits.
 
 Issue
 -----
 
 Decoded commands are issued in ring order, one per cycle at most. Every issued command takes the next entry of the retirement queue (RETIRE_DEPTH, 8 entries), and the index of that entry is its command id. The id travels in ``jm_job_t`` through the engine and returns with its completion, and it names the command in the scoreboard. An id is reused only after its command has retired.
 
-A load, store, matmul or post-process is issued when the queue of its engine has room and the range register is free. In the same cycle its ranges go to ``jm_cmd_ranges`` and its descriptor, carrying the id, to the engine queue. A wait is issued once its semaphore is high enough and holds every later command in decode until then. A signal, fence or interrupt is issued only when every earlier command has retired. A command that fails decode is issued directly into the retirement queue as FAILED.
+A load, store, matmul or post-process is issued when the queue of its engine has room and the range register is free. In the same cycle its ranges go to ``jm_cmd_ranges`` and its descriptor, carrying the id, to the engine queue. A wait is issued once its semaphore is high enough and holds every later command in decode until then. A signal or interrupt is issued only when every earlier command has retired. A fence is issued once no earlier command is pending in an engine, while their records can still be in flight. Its record follows theirs on the same AXI ID, so the fence still retires after them. A load, store, matmul or post-process behind the fence is held in decode until the fence is the oldest entry of the retirement queue, which means that every earlier record has returned. The pending engine commands are kept as one bit per retirement entry, set at issue and cleared by the completion. The bits and the held fence are cleared at the end of a drain. A command that fails decode is issued directly into the retirement queue as FAILED.
 
 A signal waits one cycle when the register port writes its semaphore in the same cycle, so its add lands on the written value and the semaphore ends at the sum that the interface requires. The written value then reaches the semaphore without an adder behind the port.
 
@@ -168,7 +188,7 @@ An abort takes the same drain at once, without waiting for older commands, and s
 Verification
 ------------
 
-``make test-ctrl`` runs ``jm_ctrl_tb`` for both builds and three seeds each. The testbench connects the registers, the command processor, the scoreboard and the AXI master to a memory model, a DMA stand-in and two engine stand-ins, which run at the same time with random delays. It computes the scratchpad ranges of every command it writes from the command fields and checks at every engine handshake that no older, unfinished command has a conflicting range. ``jm_cmd_chk`` asserts that a descriptor reaches its engine only while its id is granted and that records are issued in ring order.
+``make test-ctrl`` runs ``jm_ctrl_tb`` for both builds and three seeds each. The testbench connects the registers, the command processor, the scoreboard and the AXI master to a memory model, a DMA stand-in and two engine stand-ins, which run at the same time with random delays. It computes the scratchpad ranges of every command it writes from the command fields and checks at every engine handshake that no older, unfinished command has a conflicting range. At every engine handshake it also checks that RING_HEAD has reached the latest fence written before the command. ``jm_cmd_chk`` asserts that a descriptor reaches its engine only while its id is granted and that records are issued in ring order.
 
 .. list-table::
    :header-rows: 1
@@ -188,7 +208,7 @@ Verification
    * - record error with records in flight
      - The record of slot 5 fails with later records in flight. Earlier records are exact, slots 6 to 8 are either absent or exact, later ones are absent and RING_HEAD stays at 5. After CLEAR_ERROR every record is rewritten.
    * - issue rate
-     - 200 waits on a satisfied semaphore with a memory that takes and answers every request at once, failing above one cycle per issued command on the large build and four on the small build, then the same ring at one cycle of latency, printed only
+     - 200 waits on a satisfied semaphore and then 200 fences, with a memory that takes and answers every request at once, each ring failing above one cycle per issued command on the large build and four on the small build, then the same rings at one cycle of latency, printed only
 
 Formal proof
 ------------
@@ -218,6 +238,9 @@ The ring has 8 slots and RING_TAIL is fixed after reset. CMD_ID_W is 3, as in th
    * - A drain ends with RING_HEAD at the latched tail.
      - order
      - "sweep ended at slot before slot"
+   * - A fence is issued only when every earlier engine command has completed, and a load, store, matmul or post-process is issued behind a fence only once the fence is the oldest unretired command.
+     - order
+     - "fence issued with an earlier engine command not done", "issued before the records ahead of fence id returned"
    * - No engine takes a command younger than the failing one once the failure has arrived.
      - stop
      - "offered id, younger than failing id", which also covers a command left in a descriptor register
@@ -248,9 +271,9 @@ The abort task is built with ABORT_HOLD set, which leaves out the bounded proper
 
 The stop task covers the descriptor registers as well as the queue heads. A younger command that left its queue before the stop point was set stays in its register with its valid withdrawn, so the engine never takes it. ``jm_cmd_chk`` asserts the same rule in simulation.
 
-The covers reach a retirement through each engine, an error drain that ends at the latched tail, an abort that ends at the tail with a dispatched command not yet retired (step 12), and a new descriptor offered after a failure. The abort cover needs one cycle more than the proofs' bound, because a record reaches the write response only through the stage of ``jm_cmd_write``, so the cover task runs to 13 cycles. An error drain with a younger command still in its engine needs more than 12 cycles and is not reached by the proofs.
+The covers reach a retirement through each engine, an error drain that ends at the latched tail, an abort that ends at the tail with a dispatched command not yet retired (step 12), a new descriptor offered after a failure, a fence issued while an earlier command has not retired, and an engine command issued behind a fence that has not retired. The abort cover needs one cycle more than the proofs' bound, because a record reaches the write response only through the stage of ``jm_cmd_write``, so the cover task runs to 13 cycles. An error drain with a younger command still in its engine needs more than 12 cycles and is not reached by the proofs.
 
-abc bmc3 took about 100 seconds for cycle 12 and 300 seconds for cycle 13, which sets the bound. ``jm_cmd_chk`` asserts the five order properties in every simulation of ``jm_cmd``. With queue heads that ignore the stop point, its stop-point assertion fails on all three seeds of the small ``make test-ctrl`` build.
+abc bmc3 took about 100 seconds for cycle 12 and 300 seconds for cycle 13, which sets the bound. ``jm_cmd_chk`` asserts the six order properties in every simulation of ``jm_cmd``. With queue heads that ignore the stop point, its stop-point assertion fails on all three seeds of the small ``make test-ctrl`` build.
 
 Each order property fails when a fault is planted in a copy of the RTL:
 
@@ -278,3 +301,9 @@ Each order property fails when a fault is planted in a copy of the RTL:
    * - the sweep ends one slot before the latched tail
      - retirement once
      - 6
+   * - a fence is issued with engine commands pending
+     - fence
+     - 3
+   * - engine commands behind a fence are not held
+     - fence
+     - 4

@@ -245,6 +245,36 @@ module jm_cmd_chk
       (!engine_q[rq_rd] || (dispatched_q[rq_rd] && complete_q[rq_rd])))
   else $error("id %0d retired out of order, twice or before its engine completed", rq_rd);
 
+  // a fence waits for every earlier engine command, and an engine command behind a fence for
+  // every record before it
+  logic fence_q;
+  logic [CMD_ID_W-1:0] fence_id_q;
+  logic fence_issue;
+
+  assign fence_issue = issue && (dec_kind == jm_cmd_pkg::KIND_FENCE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_q    <= 1'b0;
+      fence_id_q <= '0;
+    end else if (cmd_finish) begin
+      fence_q <= 1'b0;
+    end else if (fence_issue) begin
+      fence_q    <= 1'b1;
+      fence_id_q <= rq_wr;
+    end else if (rq_pop && rq_rd == fence_id_q) begin
+      fence_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_issue |-> (live_q & engine_q & ~complete_q) == '0)
+  else $error("fence issued with an earlier engine command not done");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && issue_engine && fence_q |-> rq_rd == fence_id_q)
+  else $error("engine command id %0d issued before the records ahead of fence id %0d returned",
+              rq_wr, fence_id_q);
+
   // no descriptor younger than the stop point is offered once the stop point is set; the one
   // already in a descriptor register can still be taken until the drain
   logic fail_now;

@@ -314,6 +314,26 @@ module jm_cmd_formal
     end
   end
 
+  // the latest fence, until it retires
+  logic fence_q;
+  logic [CMD_ID_W-1:0] fence_id_q;
+  logic fence_issue;
+  logic engine_pending;
+
+  assign fence_issue = issue && (issue_kind == KIND_FENCE);
+  assign engine_pending = (live_q & engine_q & ~complete_q) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || finish) begin
+      fence_q <= 1'b0;
+    end else if (fence_issue) begin
+      fence_q    <= 1'b1;
+      fence_id_q <= push_id;
+    end else if (pop && pop_id == fence_id_q) begin
+      fence_q <= 1'b0;
+    end
+  end
+
   // descriptors newly offered to an engine, and the stop point one cycle late
   logic [ENGINES-1:0] held_offer_q;
   logic [ENGINES-1:0] new_offer;
@@ -389,6 +409,15 @@ module jm_cmd_formal
         assert (!engine_q[pop_id] || (dispatched_q[pop_id] && complete_q[pop_id]));
       end
 
+      // a fence waits for every earlier engine command, and an engine command behind a fence
+      // for every record before it
+      if (fence_issue) begin
+        assert (!engine_pending);
+      end
+      if (issue && issue_engine && fence_q) begin
+        assert (oldest_id == fence_id_q);
+      end
+
       // nothing younger than a known failure is dispatched
       for (int e = 0; e < ENGINES; e++) begin
         if (STRICT_STOP && accept[e] && fail_q) begin
@@ -415,6 +444,8 @@ module jm_cmd_formal
       cover (finish && aborting_q && status.head == tail && (live_q & dispatched_q) != '0);
       cover (finish && !aborting_q && fail_q && status.head == tail);
       cover (fail_q && (new_offer != '0) && !eng_abort);
+      cover (fence_issue && live_q != '0);
+      cover (issue && issue_engine && fence_q);
     end
   end
 
