@@ -770,15 +770,17 @@ Fence and interrupt
 A fence (opcode 7, bytes 1 and 4 to 63 reserved) retires when every earlier
 command has retired. It also orders memory: every memory access of a
 command before the fence completes before any memory access of a command
-after it. Completion records are the exception, because they are ordered
-among themselves (see Completion records). The fence writes its record as
-soon as every earlier command is complete, while the records of those
-commands may still wait for their responses, and it retires after them
-because their responses return first. A record of a later command that
-has no other memory access (a fence, a wait or a command that fails
-decode) is likewise not held back. A load, store, matmul or post-process
-after the fence is dispatched only once every command before the fence has
-retired, so its memory accesses follow their records too.
+after it. Completion records are the exception. They are ordered among
+themselves (see Completion records), so the fence writes its record as soon
+as every earlier command is complete, while the records of those commands
+may still wait for their responses, and it retires after them because their
+responses return first. A record of a later command that has no other
+memory access (a fence, a wait or a command that fails decode) is likewise
+not held back. A fence whose earlier commands are all complete has nothing
+outstanding in the sense of the rate table (Rates). A load, store, matmul
+or post-process after the fence is dispatched only once every command
+before the fence has retired, so its memory accesses follow their records
+too.
 
 An interrupt command (opcode 8, byte 4 bits [2:0] vector, the rest
 reserved) waits until every earlier command has retired, sets INT_STATUS
