@@ -193,6 +193,8 @@ pnr_params_vpu_lanes_out := $(PNR_SMALL)
 pnr_cut_vpu_lanes_out := jm_vpu_lane_out jm_vpu_reduce
 
 pnr_design_reset_sync := jm_reset_sync
+# two flops on a die of 40% utilization leave no legal site beside the tap cells
+pnr_flow_reset_sync := CORE_UTILIZATION=2
 
 PNR_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/pnr_corners.tcl syn/cut_units.tcl \
 	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f)
