@@ -238,8 +238,11 @@ Failing tests
 
 The tests below fail and are listed in ``dv/tests/known_failures.txt``
 with their build, so ``make test-top`` and ``make test-top-large`` report
-them as known failures. ``cmd_rate_fences`` is the only test of
-``top_small.list`` that is listed.
+them as known failures. No test of ``top_small.list`` is listed.
+``cmd_rate_fences``, which failed at 7.00 cycles per fence on commit
+9912249 because every fence waited for the record response of the one
+before, passes at 4.00 since a fence waits only for earlier commands to
+complete (``make top-small-cmd_rate_fences``, commit e76e358).
 ``order_vector_reload``, which failed on commit 6ed2abe because a second
 matmul took the vector lines that the drain of the first had read,
 passes since the drain reuses vector lines only within one matmul
@@ -263,25 +266,6 @@ passes since the drain reuses vector lines only within one matmul
        beside a matmul. The feeder is served ahead of the DMA in every
        bank, and the large build's feeder reads more banks per cycle, so
        the DMA waits. The small build passes the same test.
-   * - ``cmd_rate_fences`` (small build, seed 1476, commit 6372ddd)
-     - A ring of 256 slots at 0x10000000 holding 255 fences (tags 0 to
-       254), completion records at 0x20000000, a memory that takes every
-       request at once and answers in the next cycle.
-     - The rate table of the specification gives one command per four
-       cycles on the small build (one per cycle on the large build) for
-       commands without a scratchpad range or memory access, naming a
-       fence with nothing outstanding. The record W beats came 7.00
-       cycles apart (the check fails at cycle 1,863 against a pass figure
-       of 4.21), and each record AW came 5 cycles after the B response of
-       the record before. Every fence is issued only after the fence
-       before it has retired, which needs its record's response. The
-       test reads the figure as a sustained rate for a ring of fences.
-       If "nothing outstanding" is meant to exclude a fence behind any
-       unretired command, the test is wrong and the specification gives
-       no sustained figure that a fence can reach. Either the design or
-       the wording of the rate table must change. The large build was
-       not run, and by the same round trip it cannot reach one fence per
-       cycle.
 
 Specification points decided by the model
 -----------------------------------------
@@ -634,35 +618,27 @@ no result.
        ``cmd_fetch`` (31,317), ``cmd_decode`` (45,835), ``feed_wtcol``
        (36,045), ``spad`` (52,722), ``pe_col`` (about 37,600) and
        ``acc_slice_large`` (32,891) need an hour or more each.
-   * - ``dma_wr_buf``
-     - Not run. The write burst buffer of the DMA is 91,894 cells in the
-       flow's synthesis (commit f813bef), past 40,000. Its storage is
-       three bursts of beats in flops, its only module below is a FIFO
-       with a type parameter, and ``jm_dma_wr_buf`` has no parameter that
-       gives a reduced size with the same structure.
-   * - ``vpu_src``
-     - Not run. The source lines of the post-processor are 49,442 cells
-       in the flow's synthesis (commit f813bef), past 40,000, mostly the
-       flops of its four stream FIFOs (8 lines of 256 bits each). Its
-       modules below are the FIFO and RAM wrappers, and no parameter
-       shrinks the FIFOs.
-   * - ``feed_tpose``
-     - Not run. The transpose buffer is 173,720 cells in ``make synth``
-       (32,768 bits of flops), past 40,000, and ``jm_feed_tpose`` has no
-       parameter that gives a reduced size with the same structure. Laid
-       out whole it would need about 50 GB at the flow's 18 GB for 60,000
-       cells.
+   * - ``dma_wr_buf``, ``vpu_src``, ``feed_tpose``
+     - Not run, queued. These storage arrays are past 40,000 cells and
+       are laid out at a reduced size (``syn/README.rst``, Reduced
+       sizes). A reduced row has fewer or narrower storage entries and
+       shorter muxes than the product, so the storage paths at full size
+       are timed only by ``make synth``.
    * - Logic outside the submodules of a split unit
-     - The dispatch and release logic and the matmul and post-process
-       queues of ``jm_cmd``, the command and order FIFOs of ``jm_dma``
-       and the FIFOs of its two engines (``jm_dma_rd``, ``jm_dma_wr``),
-       the scale queue of ``jm_feed`` and the control pipes of ``jm_vpu``
-       and of its output lanes (``jm_vpu_lanes_out``) are in no row of
-       ``make pnr``. The flow lays out a whole module
-       with parameters that it can set, and these parts are either logic
-       of the parent module itself or instances of ``jm_cmd_queue`` and
-       ``jm_fifo`` whose parameter is a type. They are timed only in
-       ``make synth``, inside their units.
+     - In cut rows (``cmd``, ``dma``, ``dma_rd``, ``dma_wr``, ``feed``,
+       ``pe_array``, ``colred``, ``acc``, ``vpu``, ``vpu_lanes_out``),
+       each the parent module with the children that have rows removed.
+       These rows are queued and have not been laid out. The
+       ports of a cut carry the port budget of the interface
+       specification, an assumption and not the timing of the removed
+       neighbour. A cut row can hold logic that constants from the
+       removed children remove in the whole unit, and its pins need a
+       die of 0.4 to 20% utilization (``syn/README.rst``, Cut rows).
+       The large build's parents have no rows. ``cmd_decode`` stays
+       whole, because its registers cut from its two combinational
+       stages were 67,261 cells against 45,154 for the whole module.
+       The row of the reset synchronizer (``reset_sync``) is queued
+       too.
 
 The DMA alone is 221,503 cells in ``make synth`` (small build), past
 40,000, and its engines are past it too (67,023 cells for ``jm_dma_rd``
@@ -1044,6 +1020,17 @@ Verification
        large build's figure for a row reduction over rows of eight beats
        (10 cycles per row, one idle cycle after every fourth beat) has
        not been measured.
+   * - Fences that do not wait for earlier records (commit e76e358)
+     - The large top has not run on this commit. The large build's rate
+       of one fence per cycle was measured only in ``make test-ctrl``
+       (1.00 cycles per fence at zero memory latency), and
+       ``cmd_rate_fences`` was not run on the large build. The testbench memories apply a write when
+       its W beats arrive, in the order of the AW handshakes, so a memory
+       that makes writes of one ID visible out of that order, which the
+       interface excludes, is not modelled, and no test sees a record
+       land before an earlier one. A host that reads the records of a
+       fence ring as they land therefore relies on that ordering of the
+       memory system.
    * - Margins of the row rate tests
      - ``pp_rate_normalize`` and ``pp_rate_reduce`` pass at 0.95 of the
        specified rate, so normalize passes with up to 1.47 extra cycles
@@ -1067,17 +1054,24 @@ Verification
      - The specification sets them at the halt, and the abort prevents the
        halt. ``ctl_abort_halt_drain`` accepts ERR_CAUSE 0 or the cause of
        the failing command and does not read ERR_INDEX or ERR_ADDR.
-   * - Completion records against later writes across a fence
-     - The specification orders the memory accesses of the commands on
-       either side of a fence and counts a fence as a command without
-       memory access, although it writes a record. A record is therefore
-       not taken as one of the accesses that a fence orders, and the tests
-       of ``jm_test_sync.cpp`` do not fail when a command behind a fence
-       starts writing before the record responses of the commands ahead
-       of it. They print how often that happened. The write of a signal
-       and the bit of an interrupt are checked against every earlier
-       record response, because both wait until every earlier command has
-       retired.
+   * - House style of the RTL
+     - Read at commit d3dc86a with a script over every ``always_ff`` block
+       and with ``verible-verilog-format`` (default settings) on every
+       file, which no make target runs. Every file holds one module or
+       package, every struct is packed and every file is formatted. The
+       registers without a reset were checked by name only and hold data.
+       About 100 register assignments still load in every cycle without
+       an enable: the valid bits and delay lines of pipelines (accumulator
+       slice, PE array, column reduction, scratchpad, special-function
+       unit, post-processor, the feeder's readers and skew), the feeder's
+       launch and weight registers, whose next value is zero without a
+       launch or a write, the split-rule history of the weight writer, the
+       sequencer's DMA offer flags, the AXI register slice, and counters
+       and status bits of ``jm_regs``, ``jm_sb``, ``jm_dma``,
+       ``jm_dma_pair_fifo`` and the command processor. About 330
+       declarations use literal widths, most of them the field widths of
+       the command and record layouts in ``jm_pkg.sv`` and of FP32 fields
+       in the arithmetic units.
    * - Ordering checks at the ports
      - The tests of ``jm_test_sync.cpp`` see an interrupt bit, a
        semaphore add and RING_HEAD only through AXI4-Lite reads taken in
@@ -1248,8 +1242,10 @@ Perf on ``gemm_s8_s8`` put 98% of a top-level run in the Verilated model,
 and -O2 and -Os made the top-level runs slower, so no compiler setting
 of the harness was found that shortens them. The sequencer testbench's
 inlined initial block is one coroutine of 13.7 MB, which dominates its
-build, and its seeds of a hanging mutant run to the 20,000,000-cycle
-watchdog after the first error. Neither was changed.
+build, and was not changed. Its seeds of a hanging mutant ran to the
+20,000,000-cycle watchdog after the first error. From commit e45a60e a
+failing run stops 20,000 cycles after its first error
+(``dv/mutants/README.rst``).
 
 The control testbench is compiled at -O0, because its build outweighs
 its runs. Built and run by hand with the flags of ``make test-ctrl`` on

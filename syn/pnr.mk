@@ -13,11 +13,11 @@ PNR_LARGE := BUILD jm_pkg::JM_BUILD_LARGE
 
 # whole units first, then the parts of the units past 40,000 cells
 PNR_UNITS := regs sb axi_mst axi_mst_large seq seq_large \
-	dma_intake dma_agen_rd dma_agen_wr dma_rd_pack dma_wr_pack dma_wr_buf \
+	dma_intake dma_agen_rd dma_agen_wr dma_rd_pack dma_wr_pack \
 	cmd_fetch cmd_decode cmd_control cmd_write cmd_retire cmd_ranges cmd_queue \
-	feed_walk feed_reader feed_pick feed_launch feed_skew feed_wt feed_tpose feed_wtcol \
+	feed_walk feed_reader feed_pick feed_launch feed_skew feed_wt feed_wtcol \
 	spad pe pe_col colred_col colred_col_large acc_slice acc_slice_large \
-	vpu_intake vpu_vec vpu_src vpu_rd vpu_issue vpu_lane_in vpu_lane_out vpu_reduce vpu_out \
+	vpu_intake vpu_vec vpu_rd vpu_issue vpu_lane_in vpu_lane_out vpu_reduce vpu_out \
 	sfu_reduce sfu_operands cordic_stage sfu_round
 
 # units of up to 40,000 cells, whole
@@ -51,8 +51,6 @@ pnr_design_dma_rd_pack := jm_dma_rd_pack
 pnr_params_dma_rd_pack := $(PNR_SMALL)
 pnr_design_dma_wr_pack := jm_dma_wr_pack
 pnr_params_dma_wr_pack := $(PNR_SMALL)
-pnr_design_dma_wr_buf := jm_dma_wr_buf
-pnr_params_dma_wr_buf := $(PNR_SMALL)
 
 # command processor, by file. The queue row is the DMA queue, the default type of
 # jm_cmd_queue, because a type parameter cannot be set from the flow
@@ -81,8 +79,6 @@ pnr_design_feed_skew := jm_feed_skew
 pnr_params_feed_skew := $(PNR_SMALL)
 pnr_design_feed_wt := jm_feed_wt
 pnr_params_feed_wt := $(PNR_SMALL)
-pnr_design_feed_tpose := jm_feed_tpose
-pnr_params_feed_tpose := $(PNR_SMALL)
 pnr_design_feed_wtcol := jm_feed_wtcol
 pnr_params_feed_wtcol := $(PNR_SMALL)
 
@@ -108,12 +104,12 @@ pnr_design_vpu_intake := jm_vpu_intake
 pnr_params_vpu_intake := $(PNR_SMALL)
 pnr_design_vpu_vec := jm_vpu_vec
 pnr_params_vpu_vec := COLS 16 $(pnr_vpu_lines)
-pnr_design_vpu_src := jm_vpu_src
-pnr_params_vpu_src := $(pnr_vpu_lines) HOLD_LINES jm_vpu_pkg::HOLD_LINES
 pnr_design_vpu_rd := jm_vpu_rd
 pnr_params_vpu_rd := $(PNR_SMALL)
 pnr_design_vpu_issue := jm_vpu_issue
 pnr_params_vpu_issue := $(PNR_SMALL)
+# 2,034 pins need a perimeter of 196 um, and 40% utilization gives 162 um
+pnr_flow_vpu_issue := CORE_UTILIZATION=25
 pnr_design_vpu_lane_in := jm_vpu_lane_in
 # the output lanes with their row reduction are 59,448 cells, so one lane and the
 # reduction are laid out apart. One output lane stands for the four
@@ -130,10 +126,80 @@ pnr_design_cordic_stage := jm_sfu_stage
 pnr_params_cordic_stage := ITERATION 1
 pnr_design_sfu_round := jm_sfu_round
 
-PNR_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/pnr_corners.tcl \
+# storage arrays past 40,000 cells, with fewer or narrower entries through a module
+# parameter whose default is the product's size
+PNR_UNITS += dma_wr_buf vpu_src feed_tpose
+pnr_design_dma_wr_buf := jm_dma_wr_buf
+pnr_params_dma_wr_buf := $(PNR_SMALL) BURST_BEATS 2
+pnr_design_vpu_src := jm_vpu_src
+pnr_params_vpu_src := $(pnr_vpu_lines) HOLD_LINES jm_vpu_pkg::HOLD_LINES DEPTH 2
+pnr_design_feed_tpose := jm_feed_tpose
+pnr_params_feed_tpose := $(PNR_SMALL) LINE_BYTES 8
+
+# the logic of the split units outside the rows above, each parent with its children
+# that have rows of their own removed, their connections becoming ports of the row.
+# The command processor keeps its three engine queues, so the DMA queue is also in
+# cmd_queue
+PNR_UNITS += cmd dma dma_rd dma_wr feed pe_array colred acc vpu vpu_lanes_out reset_sync
+
+# a cut row has a port for every connection to its removed children, more than the edge
+# of a die at 40% utilization can take. A pin takes 0.096 um of edge, and the figures
+# below give the pins of each row a quarter more edge than that
+pnr_flow_cmd := CORE_UTILIZATION=3.5
+pnr_flow_dma := CORE_UTILIZATION=14
+pnr_flow_feed := CORE_UTILIZATION=1.5
+pnr_flow_pe_array := CORE_UTILIZATION=1
+pnr_flow_colred := CORE_UTILIZATION=0.4
+pnr_flow_acc := CORE_UTILIZATION=1.5
+pnr_flow_vpu := CORE_UTILIZATION=4.5
+pnr_flow_vpu_lanes_out := CORE_UTILIZATION=20
+
+pnr_design_cmd := jm_cmd
+pnr_params_cmd := $(PNR_SMALL)
+pnr_cut_cmd := jm_cmd_fetch jm_cmd_decode jm_cmd_write jm_cmd_control jm_cmd_retire \
+	jm_cmd_ranges
+
+pnr_design_dma := jm_dma
+pnr_params_dma := $(PNR_SMALL)
+pnr_cut_dma := jm_dma_rd jm_dma_wr
+pnr_design_dma_rd := jm_dma_rd
+pnr_params_dma_rd := $(PNR_SMALL)
+pnr_cut_dma_rd := jm_dma_intake jm_dma_agen jm_dma_rd_pack
+pnr_design_dma_wr := jm_dma_wr
+pnr_params_dma_wr := $(PNR_SMALL)
+pnr_cut_dma_wr := jm_dma_intake jm_dma_agen jm_dma_wr_pack jm_dma_wr_buf
+
+pnr_design_feed := jm_feed
+pnr_params_feed := $(PNR_SMALL)
+pnr_cut_feed := jm_feed_walk jm_feed_reader jm_feed_tpose jm_feed_pick jm_feed_wt \
+	jm_feed_wtcol jm_feed_launch jm_feed_skew
+
+pnr_design_pe_array := jm_pe_array
+pnr_params_pe_array := $(PNR_SMALL)
+pnr_cut_pe_array := jm_pe_col
+pnr_design_colred := jm_colred
+pnr_params_colred := $(PNR_SMALL)
+pnr_cut_colred := jm_colred_col
+pnr_design_acc := jm_acc
+pnr_params_acc := $(PNR_SMALL)
+pnr_cut_acc := jm_acc_slice
+
+pnr_design_vpu := jm_vpu
+pnr_params_vpu := $(PNR_SMALL)
+pnr_cut_vpu := jm_vpu_intake jm_vpu_vec jm_vpu_src jm_vpu_rd jm_vpu_issue jm_vpu_lane_in \
+	jm_sfu jm_vpu_lanes_out jm_vpu_out
+pnr_design_vpu_lanes_out := jm_vpu_lanes_out
+pnr_params_vpu_lanes_out := $(PNR_SMALL)
+pnr_cut_vpu_lanes_out := jm_vpu_lane_out jm_vpu_reduce
+
+pnr_design_reset_sync := jm_reset_sync
+# two flops on a die of 40% utilization leave no legal site beside the tap cells
+pnr_flow_reset_sync := CORE_UTILIZATION=2
+
+PNR_SOURCES = syn/config.mk syn/jm_mxu.sdc syn/flist.py syn/pnr_corners.tcl syn/cut_units.tcl \
 	$(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f)
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
 
 # one layout after the other, because a layout uses several GB and PNR_CORES threads.
 # A unit that fails leaves no report, and the table then fails on it
@@ -158,17 +224,19 @@ PNR_VERILOG_FILES = $(addprefix $(CURDIR)/,$(shell python3 syn/flist.py syn/macr
 # the global route SDC that the final report needs. The GDS is not written.
 # glibc gives every router thread heap arenas of its own, which keep freed memory, so
 # the flow runs with two to hold down the detailed router's peak on a shared machine
-pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp MALLOC_ARENA_MAX=2 \
+pnr_flow_make = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp MALLOC_ARENA_MAX=2 \
 	$(MAKE) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) JM_VARIANT=$(1) \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(2) JM_VARIANT=$(1) \
 	VERILOG_FILES="$(PNR_VERILOG_FILES)" \
-	JM_DESIGN=$(pnr_design_$(1)) JM_PARAMS="$(pnr_params_$(1))" NUM_CORES=$(PNR_CORES) \
-	POST_FINAL_REPORT_TCL=$(abspath syn/pnr_corners.tcl) $(pnr_flow_$(1)) \
+	JM_DESIGN=$(pnr_design_$(1)) JM_PARAMS="$(pnr_params_$(1))" JM_CUT="$(pnr_cut_$(1))" \
+	NUM_CORES=$(PNR_CORES) POST_FINAL_REPORT_TCL=$(abspath syn/pnr_corners.tcl) $(pnr_flow_$(1))
+
+pnr_flow = $(call pnr_flow_make,$(1),$(PNR_WORK)) \
 	$(PNR_RESULTS)/$(1)/5_route.odb $(PNR_LOGS)/$(1)/6_report.log $(PNR_RESULTS)/$(1)/6_final.sdc
 
 $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit).done): $(PNR_DIR)/%.done: $(PNR_SOURCES)
 	@mkdir -p $(PNR_DIR)
-	@echo "pnr $*: $(pnr_design_$*) $(pnr_params_$*)"
+	@echo "pnr $*: $(pnr_design_$*) $(pnr_params_$*)$(if $(pnr_cut_$*), without $(pnr_cut_$*))"
 	@rm -rf $(PNR_RESULTS)/$* $(PNR_REPORTS)/$* $(PNR_LOGS)/$* $(PNR_WORK)/objects/asap7/jm_mxu/$*
 	@rm -f $(PNR_DIR)/$*.time
 	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn ':!*.rst' || echo modified; } | \
@@ -179,3 +247,21 @@ $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit).done): $(PNR_DIR)/%.done: $(PNR_S
 	  echo "threads $(PNR_CORES)" >> $(PNR_DIR)/$*.time; \
 	  if [ $$status -ne 0 ]; then tail -30 $(PNR_DIR)/$*.flow.log; exit 1; fi
 	@mv $(PNR_DIR)/$*.commit $@
+
+# the flow's synthesis of a row alone, in a work folder apart from the layouts, to size
+# a row without laying it out
+PNR_SYNTH_DIR := $(BUILD_DIR)/pnr-synth
+PNR_SYNTH_WORK := $(abspath $(PNR_SYNTH_DIR)/flow)
+
+$(foreach unit,$(PNR_UNITS),$(eval pnr-synth-$(unit): $(PNR_SYNTH_DIR)/$(unit).cells ; \
+	@python3 syn/pnr_report.py --dir $(PNR_SYNTH_DIR) --synth $(unit) --cut "$(pnr_cut_$(unit))"))
+
+$(foreach unit,$(PNR_UNITS),$(PNR_SYNTH_DIR)/$(unit).cells): $(PNR_SYNTH_DIR)/%.cells: $(PNR_SOURCES)
+	@mkdir -p $(PNR_SYNTH_DIR)
+	@echo "pnr-synth $*: $(pnr_design_$*) $(pnr_params_$*)$(if $(pnr_cut_$*), without $(pnr_cut_$*))"
+	@rm -rf $(PNR_SYNTH_WORK)/*/asap7/jm_mxu/$*
+	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn ':!*.rst' || echo modified; } | \
+	  paste -sd ' ' > $(PNR_SYNTH_DIR)/$*.commit
+	@$(call pnr_flow_make,$*,$(PNR_SYNTH_WORK)) $(PNR_SYNTH_WORK)/results/asap7/jm_mxu/$*/1_2_yosys.v \
+	  > $(PNR_SYNTH_DIR)/$*.flow.log 2>&1 || { tail -30 $(PNR_SYNTH_DIR)/$*.flow.log; exit 1; }
+	@mv $(PNR_SYNTH_DIR)/$*.commit $@

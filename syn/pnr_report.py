@@ -10,6 +10,7 @@ VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 SYNTH_CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$", re.MULTILINE)
 HOLD_BUFFERS = re.compile(r"Inserted (\d+) hold buffers")
 PEAK = re.compile(r"^Elapsed time: .* Peak memory: (\d+)KB\.$", re.MULTILINE)
+SYNTH_CELL_TYPE = re.compile(r"^\s+(\d+)\s+\S+\s+(\w+_ASAP7_\w+)$", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -142,11 +143,82 @@ def slack_text(path):
     return "none" if path is None else f"{path[0]:.3f}"
 
 
+# the ASAP7 flops, with any latch counted among them
+def read_synth_flops(path):
+    types = SYNTH_CELL_TYPE.findall(path.read_text())
+    if not types:
+        raise ReportError(f"{path}: no cell types")
+    return sum(int(count) for count, name in types
+               if name.startswith(("DFF", "ASYNC_DFF", "DHL", "DLL")))
+
+
+# the report of cut_units.tcl, which must name exactly the modules asked for
+def read_cut(path, modules):
+    if not path.is_file():
+        raise ReportError(f"missing cut report {path}")
+    removed = []
+    added = []
+    counts = None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 3 and words[0] == "removed":
+            removed.append((words[1], words[2]))
+        elif len(words) == 2 and words[0] == "port":
+            added.append(words[1])
+        elif len(words) == 2 and words[0] == "clock":
+            continue
+        elif len(words) == 3 and words[0] == "ports" and words[1].isdigit() and words[2].isdigit():
+            counts = (int(words[1]), int(words[2]))
+        else:
+            raise ReportError(f"{path}: unparsed line {line}")
+    if counts is None:
+        raise ReportError(f"{path}: no ports line")
+    if sorted({module for _, module in removed}) != sorted(set(modules)):
+        raise ReportError(f"{path}: removed {sorted({module for _, module in removed})}, "
+                          f"asked for {sorted(set(modules))}")
+    if counts[1] - counts[0] != len(added):
+        raise ReportError(f"{path}: {len(added)} new ports listed, {counts[1] - counts[0]} counted")
+    return removed, added
+
+
+def synth_only(root, unit, modules):
+    cells_file = root / f"{unit}.cells"
+    if not cells_file.is_file():
+        raise ReportError(f"pnr-synth {unit}: not run")
+    commit = cells_file.read_text().strip()
+    reports = root / "flow/reports/asap7/jm_mxu" / unit
+    cells = read_synth_cells(reports / "synth_stat.txt")
+    flops = read_synth_flops(reports / "synth_stat.txt")
+    print(f"pnr-synth {unit}: {cells} cells, {flops} flops, commit {commit}")
+    cut = reports / "synth_cut.txt"
+    if modules:
+        removed, added = read_cut(cut, modules)
+        print(f"pnr-synth {unit}: {len(removed)} instances removed, {len(added)} ports added")
+        for instance, module in removed:
+            print(f"  {instance} ({module})")
+    elif cut.is_file():
+        raise ReportError(f"{cut}: a cut in a row without one")
+    if cells > 40000:
+        print(f"pnr-synth {unit}: past 40,000 cells")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, type=Path)
-    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--units", nargs="+")
+    parser.add_argument("--synth", help="cell count of a row from the flow's synthesis alone")
+    parser.add_argument("--cut", default="", help="modules cut from the row, for --synth")
     args = parser.parse_args()
+
+    if args.synth:
+        try:
+            synth_only(args.dir, args.synth, args.cut.split())
+        except ReportError as error:
+            print(error)
+            sys.exit(1)
+        return
+    if not args.units:
+        parser.error("--units or --synth is required")
 
     columns = [f"{check} {corner}" for corner in CORNERS for check in CHECKS]
     print("pnr: ASAP7, clock 2.08 ns, worst slack in ns per corner")
