@@ -96,7 +96,7 @@ class OrderLog {
     check_signal_writes();
     check_releases();
     check_polls();
-    note_later_writes();
+    check_fence_records();
   }
 
   // write bursts whose responses came back in another order than their AWs across IDs
@@ -118,8 +118,9 @@ class OrderLog {
     uint32_t write_responses = 0;
     bool record_seen = false;
     uint64_t record_aw = 0;
-    bool record_answered = false;
-    uint64_t record_b = 0;
+    // the OKAY response of its record
+    bool retired = false;
+    uint64_t retire_cycle = 0;
     uint32_t record_writes = 0;
     Record record{};
   };
@@ -212,9 +213,9 @@ class OrderLog {
           entry->record_writes++;
           if (!entry->record_seen) entry->record_aw = transfer.cycle;
           entry->record_seen = true;
-        } else if (entry && !entry->record_answered) {
-          entry->record_answered = true;
-          entry->record_b = transfer.cycle;
+        } else if (entry && !entry->retired && transfer.resp == kOkay) {
+          entry->retired = true;
+          entry->retire_cycle = transfer.cycle;
         }
         continue;
       }
@@ -335,10 +336,10 @@ class OrderLog {
       if (signal.opcode != kOpSignal || !signal.accessed) continue;
       for (size_t i = 0; i < point; i++) {
         const Entry& earlier = commands_[i];
-        tb_.check(earlier.record_answered && earlier.record_b < signal.first_access,
+        tb_.check(earlier.retired && earlier.retire_cycle < signal.first_access,
                   name(signal) + " wrote memory at cycle " + std::to_string(signal.first_access) +
                       " before " + name(earlier) + " retired (record response " +
-                      (earlier.record_answered ? "at cycle " + std::to_string(earlier.record_b) : "never") + ")");
+                      (earlier.retired ? "at cycle " + std::to_string(earlier.retire_cycle) : "never") + ")");
       }
     }
   }
@@ -397,18 +398,18 @@ class OrderLog {
       if (first) {
         for (size_t i = 0; i < point; i++) {
           const Entry& earlier = commands_[i];
-          tb_.check(earlier.record_answered && earlier.record_b < first->end,
+          tb_.check(earlier.retired && earlier.retire_cycle < first->end,
                     what + " of " + name(sync) + " read back at cycle " + std::to_string(first->end) +
                         " before " + name(earlier) + " retired (record response " +
-                        (earlier.record_answered ? "at cycle " + std::to_string(earlier.record_b) : "never") +
+                        (earlier.retired ? "at cycle " + std::to_string(earlier.retire_cycle) : "never") +
                         ")");
         }
       }
-      if (!sync.record_answered) continue;
+      if (!sync.retired) continue;
       for (const Poll& poll : polls_)
-        if (poll.offset == offset && poll.start > sync.record_b) {
+        if (poll.offset == offset && poll.start > sync.retire_cycle) {
           tb_.check(shows(poll), what + " not shown at cycle " + std::to_string(poll.end) + " after " +
-                                     name(sync) + " retired at cycle " + std::to_string(sync.record_b));
+                                     name(sync) + " retired at cycle " + std::to_string(sync.retire_cycle));
           break;
         }
     }
@@ -419,36 +420,39 @@ class OrderLog {
       uint32_t passed = (poll.value + tb_.slots - first_slot) % tb_.slots;
       for (uint32_t i = 0; i < passed && i < commands_.size(); i++) {
         const Entry& entry = commands_[i];
-        if (!(entry.record_answered && entry.record_b < poll.end)) {
+        if (!(entry.retired && entry.retire_cycle < poll.end)) {
           tb_.check(false, "RING_HEAD read " + std::to_string(poll.value) + " at cycle " +
                                std::to_string(poll.end) + ", past " + name(entry) +
                                " whose record response came " +
-                               (entry.record_answered ? "at cycle " + std::to_string(entry.record_b) : "never"));
+                               (entry.retired ? "at cycle " + std::to_string(entry.retire_cycle) : "never"));
           break;
         }
       }
     }
   }
 
-  // The specification orders memory accesses across a fence, and a record is not counted as one
-  // of them, so writes of later commands may land before the records of earlier ones. The count
-  // is printed and not checked.
-  void note_later_writes() {
-    uint32_t early = 0;
+  // A load, store or matmul behind a fence is dispatched only once every command ahead of the
+  // fence has retired, while the fence's own record may go out before their responses.
+  void check_fence_records() {
     uint32_t fences = 0;
     for (size_t point = 0; point < commands_.size(); point++) {
       if (commands_[point].opcode != kOpFence) continue;
       fences++;
-      uint64_t last_record = 0;
-      for (size_t i = 0; i < point; i++) last_record = std::max(last_record, commands_[i].record_b);
       for (size_t i = point + 1; i < commands_.size(); i++) {
         const Entry& later = commands_[i];
-        early += later.write_bursts > 0 && later.first_access <= last_record;
+        if (!later.accessed || later.opcode == kOpSignal) continue;
+        for (size_t j = 0; j < point; j++) {
+          const Entry& earlier = commands_[j];
+          if (earlier.retired && earlier.retire_cycle < later.first_access) continue;
+          tb_.check(false, name(later) + " issued its first burst at cycle " + std::to_string(later.first_access) +
+                               " behind the fence at slot " + std::to_string(commands_[point].slot) + ", before " +
+                               name(earlier) + " retired (record response " +
+                               (earlier.retired ? "at cycle " + std::to_string(earlier.retire_cycle) : "never") + ")");
+          break;
+        }
       }
     }
-    tb_.note("ring of " + std::to_string(commands_.size()) + " commands, " + std::to_string(fences) +
-             " fences: " + std::to_string(early) +
-             " writers after a fence started before the last record response ahead of it, " +
+    tb_.note("ring of " + std::to_string(commands_.size()) + " commands, " + std::to_string(fences) + " fences, " +
              std::to_string(inversions_) + " write responses out of AW order across IDs");
   }
 
