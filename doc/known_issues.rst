@@ -1081,18 +1081,21 @@ Verification
        between a store and a signal write. A wait freed by software is
        checked from the cycle in which the SEM write was started, not
        the cycle in which the register changed. The six tests passed on
-       the small build at commit 70abbdb with the seeds of
-       ``top_small.list`` (``make top-small-order_fence_in_flight`` and
-       the targets of the other five, 68 s of CPU time together). They
-       are in ``top_large.list`` and have not run on the large build.
-       Their checks were seen to fail only in a test run by hand and not
-       kept, which gave the checker a ring other than the one submitted
-       (a satisfied wait taken for a fence or for a signal, two stores
-       with their destinations swapped, a release later than the run, an
-       interrupt bit left set), because no design with an ordering fault
-       was at hand. The check of a signal's own write was seen to fail
-       in the same way (a store taken for a signal write) only before
-       bursts were assigned by ID.
+       the small build at commit 60ec629, with fences that do not wait
+       for earlier records, with the seeds of ``top_small.list`` (``make
+       top-small-order_fence_in_flight`` and the targets of the other
+       five, 46 s of CPU time together), and before that change at
+       commit 70abbdb, which did not yet check that a load, store or
+       matmul behind a fence follows the record responses ahead of it.
+       They are in ``top_large.list`` and have not run on the large
+       build. Their checks were seen to fail only in tests run by hand
+       and not kept, which gave the checker a ring other than the one
+       submitted (a satisfied wait taken for a fence or for a signal,
+       two stores with their destinations swapped, a release later than
+       the run, an interrupt bit left set), because no design with an
+       ordering fault was at hand. The check of a signal's own write was
+       seen to fail in the same way (a store taken for a signal write)
+       only before bursts were assigned by ID.
    * - Target
      - State
    * - ``make ci`` within half an hour on 8 cores, with coverage and
