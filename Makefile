@@ -66,6 +66,12 @@ CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_cti
 
 UNIT_TESTS :=
 
+# Verilator decides itself what to rebuild, so the unit testbenches without a list of sources
+# depend on this target. make build-<unit> builds the testbenches of test-<unit> without
+# running them.
+.PHONY: verilator-force
+verilator-force:
+
 export PYTHON OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 
 .PHONY: help lint elab test clean tools venv ci mutants

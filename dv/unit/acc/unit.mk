@@ -32,7 +32,9 @@ $(BUILD_DIR)/unit-acc-large/Vtb_acc $(BUILD_DIR)/unit-acc-small/Vtb_acc: \
 	  -GBUILD=$(build_value_$*) -Mdir $(@D) -o Vtb_acc $(ACC_UNIT_SOURCES) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
-.PHONY: test-acc
+.PHONY: test-acc build-acc
+build-acc: $(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-acc-$(build)/Vtb_acc)
+
 test-acc: $(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-acc-$(build)/Vtb_acc)
 	@status=0; \
 	$(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add +verilator+coverage+file+$(BUILD_DIR)/unit-acc-fp32/run.dat \

@@ -9,7 +9,7 @@ ARRAY_ROWS_small := 3000
 ARRAY_SRC := rtl/jm_pkg.sv -f rtl/array/array.f -f rtl/colred/colred.f -f dv/sva/array.f \
 	dv/unit/pe/tb_lane_pkg.sv dv/unit/array/tb_array.sv
 
-.PHONY: test-array test-array-large test-array-small test-array-round
+.PHONY: test-array test-array-large test-array-small test-array-round build-array
 
 # the large array columns are one hierarchical block. The dataflow optimization is off because
 # its merged expressions need several GB per file in the C++ compiler, and the compile runs four
@@ -22,13 +22,18 @@ COVERAGE_FILES += $(foreach build,$(ARRAY_BUILDS),\
 
 test-array: $(foreach build,$(ARRAY_BUILDS),test-array-$(build)) test-array-round
 
-test-array-large test-array-small: test-array-%:
-	@mkdir -p $(BUILD_DIR)/unit-array-$*
+build-array: $(foreach build,$(ARRAY_BUILDS),$(BUILD_DIR)/unit-array-$(build)/Vtb_array) \
+	$(BUILD_DIR)/unit-array-round/Vtb_colred_round
+
+$(BUILD_DIR)/unit-array-large/Vtb_array $(BUILD_DIR)/unit-array-small/Vtb_array: \
+		$(BUILD_DIR)/unit-array-%/Vtb_array: verilator-force
+	@mkdir -p $(@D)
 	@echo "test-array $*: build"
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary -Wno-fatal $(ARRAY_VFLAGS_$*) --hierarchical --top-module tb_array \
-	  -GBUILD=$(build_value_$*) --Mdir $(BUILD_DIR)/unit-array-$* -o Vtb_array dv/unit/array/tb_array.vlt $(ARRAY_SRC) \
-	  > $(BUILD_DIR)/unit-array-$*/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD_DIR)/unit-array-$*/build.log; exit 1; }
+	  -GBUILD=$(build_value_$*) --Mdir $(@D) -o Vtb_array dv/unit/array/tb_array.vlt $(ARRAY_SRC) \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+test-array-large test-array-small: test-array-%: $(BUILD_DIR)/unit-array-%/Vtb_array
 	@status=0; \
 	for seed in $(ARRAY_SEEDS_$*); do \
 	  echo "test-array $*: seed $$seed, $(ARRAY_ROWS_$*) rows"; \
@@ -47,13 +52,14 @@ COVERAGE_FILES += $(foreach seed,$(ROUND_SEEDS),$(BUILD_DIR)/unit-array-round/se
 ROUND_SRC := rtl/jm_pkg.sv rtl/array/jm_prefix_add.sv rtl/colred/jm_colred_lzc.sv \
 	rtl/colred/jm_colred_round.sv dv/unit/pe/tb_lane_pkg.sv dv/unit/array/tb_colred_round.sv
 
-test-array-round:
-	@mkdir -p $(BUILD_DIR)/unit-array-round
+$(BUILD_DIR)/unit-array-round/Vtb_colred_round: verilator-force
+	@mkdir -p $(@D)
 	@echo "test-array-round: build"
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary -Wno-fatal --top-module tb_colred_round \
-	  --Mdir $(BUILD_DIR)/unit-array-round -o Vtb_colred_round $(ROUND_SRC) \
-	  > $(BUILD_DIR)/unit-array-round/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD_DIR)/unit-array-round/build.log; exit 1; }
+	  --Mdir $(@D) -o Vtb_colred_round $(ROUND_SRC) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
+test-array-round: $(BUILD_DIR)/unit-array-round/Vtb_colred_round
 	@status=0; \
 	for seed in $(ROUND_SEEDS); do \
 	  echo "test-array-round: seed $$seed"; \

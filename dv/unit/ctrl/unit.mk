@@ -13,10 +13,12 @@ CTRL_DEPS := $(wildcard rtl/*.sv rtl/*/* dv/sva/* $(CTRL_TB_DIR)/*)
 # holds most of its objects and a hanging mutant reaches the watchdog sooner.
 CTRL_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0
 
-.PHONY: test-ctrl test-ctrl-large test-ctrl-small
+.PHONY: test-ctrl test-ctrl-large test-ctrl-small build-ctrl
 UNIT_TESTS += test-ctrl
 
 test-ctrl: $(foreach build,$(BUILDS),test-ctrl-$(build))
+
+build-ctrl: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-ctrl-$(build)/Vjm_ctrl_tb)
 
 $(BUILD_DIR)/unit-ctrl-%/Vjm_ctrl_tb: $(CTRL_DEPS)
 	@mkdir -p $(@D)

@@ -20,7 +20,9 @@ $(BUILD_DIR)/unit-dma-%/Vtb_dma: $(DMA_UNIT_DEPS)
 	  -Mdir $(@D) -o Vtb_dma $(DMA_UNIT_SOURCES) $(DMA_UNIT_DIR)/tb_dma.cpp > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
-.PHONY: test-dma
+.PHONY: test-dma build-dma
+build-dma: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-dma-$(build)/Vtb_dma)
+
 test-dma: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-dma-$(build)/Vtb_dma)
 	@status=0; \
 	for build in $(BUILDS); do \

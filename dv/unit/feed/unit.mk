@@ -7,7 +7,7 @@ COVERAGE_FILES += $(foreach build,$(BUILDS),$(foreach seed,$(FEED_SEEDS),$(BUILD
 FEED_SRC := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/seq/seq.f -f rtl/feed/feed.f \
 	-f dv/sva/feed.f dv/unit/feed/tb_feed.sv
 
-.PHONY: test-feed lint-feed test-feed-large test-feed-small
+.PHONY: test-feed lint-feed test-feed-large test-feed-small build-feed-large build-feed-small
 
 test-feed: lint-feed test-feed-large test-feed-small
 
@@ -23,13 +23,17 @@ lint-feed:
 	  done; \
 	done
 
-test-feed-large test-feed-small: test-feed-%:
-	@mkdir -p $(BUILD_DIR)/unit-feed-$*
+$(BUILD_DIR)/unit-feed-large/Vtb_feed $(BUILD_DIR)/unit-feed-small/Vtb_feed: \
+		$(BUILD_DIR)/unit-feed-%/Vtb_feed: verilator-force
+	@mkdir -p $(@D)
 	@echo "test-feed $*: build"
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --top-module tb_feed \
-	  -GBUILD=$(build_value_$*) --Mdir $(BUILD_DIR)/unit-feed-$* -o Vtb_feed $(FEED_SRC) \
-	  > $(BUILD_DIR)/unit-feed-$*/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD_DIR)/unit-feed-$*/build.log; exit 1; }
+	  -GBUILD=$(build_value_$*) --Mdir $(@D) -o Vtb_feed $(FEED_SRC) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
+build-feed-large build-feed-small: build-feed-%: $(BUILD_DIR)/unit-feed-%/Vtb_feed
+
+test-feed-large test-feed-small: test-feed-%: $(BUILD_DIR)/unit-feed-%/Vtb_feed
 	@status=0; \
 	for seed in $(FEED_SEEDS); do \
 	  echo "test-feed $*: seed $$seed"; \

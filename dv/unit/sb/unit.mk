@@ -23,7 +23,9 @@ $(BUILD_DIR)/unit-sb-dense/Vtb_sb $(BUILD_DIR)/unit-sb-wide/Vtb_sb: \
 	  $(SB_PARAMS_$*) -Mdir $(@D) -o Vtb_sb $(SB_UNIT_SOURCES) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
-.PHONY: test-sb
+.PHONY: test-sb build-sb
+build-sb: $(foreach config,$(SB_CONFIGS),$(BUILD_DIR)/unit-sb-$(config)/Vtb_sb)
+
 test-sb: $(foreach config,$(SB_CONFIGS),$(BUILD_DIR)/unit-sb-$(config)/Vtb_sb)
 	@status=0; \
 	$(foreach config,$(SB_CONFIGS), \

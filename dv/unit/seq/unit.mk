@@ -23,7 +23,9 @@ $(BUILD_DIR)/unit-seq-large/Vtb_seq $(BUILD_DIR)/unit-seq-small/Vtb_seq: \
 	  -GBUILD=$(build_value_$*) -Mdir $(@D) -o Vtb_seq $(SEQ_UNIT_SOURCES) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
-.PHONY: test-seq
+.PHONY: test-seq build-seq
+build-seq: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-seq-$(build)/Vtb_seq)
+
 test-seq: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-seq-$(build)/Vtb_seq)
 	@status=0; \
 	$(foreach build,$(BUILDS), \

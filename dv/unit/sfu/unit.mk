@@ -24,7 +24,9 @@ $(BUILD_DIR)/unit-sfu-large/Vtb_sfu $(BUILD_DIR)/unit-sfu-small/Vtb_sfu: \
 	  -Mdir $(@D)/obj -o $(CURDIR)/$@ $(SFU_UNIT_SOURCES) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
-.PHONY: test-sfu
+.PHONY: test-sfu build-sfu
+build-sfu: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-sfu-$(build)/Vtb_sfu)
+
 test-sfu: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-sfu-$(build)/Vtb_sfu)
 	@status=0; \
 	$(foreach build,$(BUILDS), \

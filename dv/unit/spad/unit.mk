@@ -12,11 +12,14 @@ COVERAGE_FILES += $(foreach shape,$(SPAD_RAM_SHAPES),$(BUILD_DIR)/unit-spad-ram/
 	$(foreach build,$(BUILDS),$(foreach seed,$(SPAD_UNIT_SEEDS),$(BUILD_DIR)/unit-spad-$(build)/seed$(seed).dat))
 SPAD_UNIT_DEPS := $(wildcard rtl/jm_pkg.sv rtl/spad/* dv/models/* dv/sva/* dv/unit/spad/*)
 
-.PHONY: test-spad $(foreach shape,$(SPAD_RAM_SHAPES),test-spad-ram-$(shape)) \
+.PHONY: test-spad build-spad $(foreach shape,$(SPAD_RAM_SHAPES),test-spad-ram-$(shape)) \
 	$(foreach build,$(BUILDS),test-spad-$(build))
 
 test-spad: $(foreach shape,$(SPAD_RAM_SHAPES),test-spad-ram-$(shape)) \
 	$(foreach build,$(BUILDS),test-spad-$(build))
+
+build-spad: $(foreach shape,$(SPAD_RAM_SHAPES),$(BUILD_DIR)/unit-spad-ram/$(shape)/obj/Vtb) \
+	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-spad-$(build)/obj/Vtb)
 
 $(foreach shape,$(SPAD_RAM_SHAPES),$(BUILD_DIR)/unit-spad-ram/$(shape)/obj/Vtb): \
 		$(BUILD_DIR)/unit-spad-ram/%/obj/Vtb: $(SPAD_UNIT_DEPS)

@@ -57,10 +57,14 @@ $(BUILD_DIR)/unit-vpu-pp-large/Vtb_vpu $(BUILD_DIR)/unit-vpu-pp-small/Vtb_vpu: \
 	  -GBUILD=$(build_value_$*) -CFLAGS -I$(abspath dv/model) -Mdir $(@D) -o Vtb_vpu $(VPU_PP_SOURCES) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-.PHONY: test-vpu
-test-vpu: $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt \
-		$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce) \
-		$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu)
+.PHONY: test-vpu build-vpu
+VPU_BINARIES := $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt \
+	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce) \
+	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu)
+
+build-vpu: $(VPU_BINARIES)
+
+test-vpu: $(VPU_BINARIES)
 	@status=0; \
 	$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-mul/run.dat \
 	  > $(BUILD_DIR)/unit-vpu-mul/run.log 2>&1 || status=1; \
