@@ -56,8 +56,9 @@ def stop(group):
         pass
 
 
-def run(tree, target, timeout, log):
-    """Run the target in the copy and return its result with the wall and CPU seconds it took."""
+def run(tree, target, timeout, log, goal=None):
+    """Make the goal (the target by default) in the copy with the target's variables, and return
+    passed, failed or time-out with the wall and CPU seconds it took."""
     # One failing seed kills the mutant, so the target stops there. The copies share a compiler
     # cache of their own, bounded in size, because the objects of the mutated files are never
     # used again. Paths below the copy are hashed as relative paths, so every file that the
@@ -67,7 +68,7 @@ def run(tree, target, timeout, log):
     start = time.monotonic()
     with log.open("w") as handle:
         process = subprocess.Popen(["make", "-C", str(tree), "BUILDS=small", "COVERAGE=off", "FAIL_FAST=1",
-                                    *TARGET_VARIABLES.get(target, []), target],
+                                    *TARGET_VARIABLES.get(target, []), goal or target],
                                    stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
                                    env=environment)
         # the whole group is stopped, so no compile or simulation of the copy runs on
@@ -78,12 +79,8 @@ def run(tree, target, timeout, log):
         timer.cancel()
     seconds = time.monotonic() - start, usage.ru_utime + usage.ru_stime
     if timed_out:
-        return "time-out (not a kill)", seconds
-    if os.waitstatus_to_exitcode(status) == 0:
-        return "survived", seconds
-    if BUILD_ERROR.search(log.read_text(errors="replace")):
-        return "no build", seconds
-    return "killed", seconds
+        return "time-out", seconds
+    return "passed" if os.waitstatus_to_exitcode(status) == 0 else "failed", seconds
 
 
 class JobSlots:
@@ -113,8 +110,7 @@ class JobSlots:
             os.write(self.fifo, token)
 
 
-def mutant(row, timeout):
-    tree = Path("build/mutants") / f"m{row['id']}"
+def copy(tree):
     shutil.rmtree(tree, ignore_errors=True)
     tree.mkdir(parents=True)
     for name in COPIED:
@@ -123,12 +119,36 @@ def mutant(row, timeout):
             shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("build"))
         elif source.exists():
             shutil.copy2(source, tree / name)
+
+
+def mutant(row, timeout):
+    tree = Path("build/mutants") / f"m{row['id']}"
+    copy(tree)
     if not apply(tree, row):
         return row, "line gone", (0.0, 0.0)
     try:
-        return (row, *run(tree, row["test"], timeout, tree / "mutant.log"))
+        result, seconds = run(tree, row["test"], timeout, tree / "mutant.log")
     finally:
         clean(tree / "build")
+    if result == "time-out":
+        return row, "time-out (not a kill)", seconds
+    if result == "passed":
+        return row, "survived", seconds
+    if BUILD_ERROR.search((tree / "mutant.log").read_text(errors="replace")):
+        return row, "no build", seconds
+    return row, "killed", seconds
+
+
+def prebuild(target, timeout):
+    """Build the testbenches of the target from an unmutated copy, without running them."""
+    tree = Path("build/mutants") / f"clean-{target}"
+    copy(tree)
+    try:
+        result, seconds = run(tree, target, timeout, tree / "build.log",
+                              goal="build-" + target.removeprefix("test-"))
+    finally:
+        clean(tree / "build")
+    return target, "built" if result == "passed" else f"build {result}", seconds
 
 
 def clean(build):
@@ -204,27 +224,39 @@ def main():
     total_cpu = 0.0
     slots = JobSlots()
 
-    # The first row of each target starts first, and the other rows of the target wait until it
-    # has ended. Their copies then find the objects of every unchanged part of the testbench in
-    # the cache, where rows of one target started side by side would each compile all of them.
-    first = {}
-    for row in rows:
-        first.setdefault(row["test"], row["id"])
-    done = {row["id"]: threading.Event() for row in rows}
-    order = sorted(rows, key=lambda row: row["id"] != first[row["test"]])
+    # Each target's testbenches are first built from an unmutated copy, and its rows start only
+    # after that build has ended. Every row then finds in the cache the object of each C++ file
+    # that its mutant leaves unchanged, also when rows of one target run side by side. With the
+    # first mutated row as the only warm-up, the rows beside each other each compiled the clean
+    # version of the files that the first row had mutated.
+    targets = list(dict.fromkeys(row["test"] for row in rows))
+    built = {target: threading.Event() for target in targets}
+
+    def build(target):
+        token = slots.take()
+        try:
+            return prebuild(target, args.timeout)
+        finally:
+            slots.give(token)
+            built[target].set()
 
     def one(row):
-        if row["id"] != first[row["test"]]:
-            done[first[row["test"]]].wait()
+        built[row["test"]].wait()
         token = slots.take()
         try:
             return mutant(row, args.timeout)
         finally:
             slots.give(token)
-            done[row["id"]].set()
 
+    broken = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {row["id"]: pool.submit(one, row) for row in order}
+        builds = [pool.submit(build, target) for target in targets]
+        futures = {row["id"]: pool.submit(one, row) for row in rows}
+        for target, result, (wall, cpu) in (future.result() for future in builds):
+            total_cpu += cpu
+            if result != "built":
+                broken += 1
+            print(f"{'-':>3} {'clean':8} {target:18} {wall:6.0f} {cpu:6.0f} {result}", flush=True)
         for row, result, (wall, cpu) in (futures[row["id"]].result() for row in rows):
             total_cpu += cpu
             if result == "killed":
@@ -236,8 +268,9 @@ def main():
             print(f"{row['id']:>3} {row['unit']:8} {row['test']:18} {wall:6.0f} {cpu:6.0f} {result}", flush=True)
 
     print(f"{killed} of {len(rows)} killed, {len(rows) - killed - failures} known survivors, "
-          f"{failures} failing, {skipped} pending and not run, {total_cpu / 60:.1f} CPU minutes")
-    return 1 if failures else 0
+          f"{failures} failing, {skipped} pending and not run, {broken} clean builds failed, "
+          f"{total_cpu / 60:.1f} CPU minutes with the clean builds")
+    return 1 if failures or broken else 0
 
 
 if __name__ == "__main__":

@@ -122,9 +122,10 @@ of Verilator and the copies that `make mutants` builds take their slots
 from the same make job server, the mutants at most half of them. The
 top level is the exception and compiles with four jobs of its own, because
 it is the longest build of `make test`. C++ objects go through ccache (`build/ccache`) when it is
-installed. The mutant copies compile through a cache of their own, and the first
-row of each target runs before the others, so that the later rows reuse
-the objects of every C++ file that their mutation leaves unchanged
+installed. The mutant copies compile through a cache of their own. An unmutated
+copy of each target's testbenches is built first (`make build-<unit>`),
+so that every row reuses the objects of each C++ file that its mutation
+leaves unchanged, also beside other rows of the same target
 (`dv/mutants/README.rst`). The control testbench is compiled at -O0, because
 its build costs far more than its runs. The sequencer testbench stays at
 -O1, because its mutant copies run long at -O0 (times in
