@@ -18,12 +18,11 @@ COPIED = ["Makefile", "rtl", "dv", "syn", "sw"]
 CACHE = Path("build/mutants/ccache")
 CACHE_SIZE = "2G"
 
-# The control testbench is built at -O0 for make test. Most of a copy's build comes from the
-# cache, and a mutant that hangs runs to the watchdog at 400,000 cycles, which is about eight
-# times faster at -O1. In the array the dataflow optimization numbers its temporaries across
-# the whole model, so one changed line changed nearly every file, and without it a copy finds
-# most of its objects in the cache.
-TARGET_VARIABLES = {"test-ctrl": ["CTRL_OPT_FLAGS="], "test-array": ["ARRAY_VFLAGS_small=-fno-dfg"]}
+# The control, sequencer and post-process testbenches are built at -O0 for make test. Most of
+# a copy's build comes from the cache, and a mutant that hangs runs to the watchdog, which is
+# several times faster at -O1.
+TARGET_VARIABLES = {"test-ctrl": ["CTRL_OPT_FLAGS="], "test-seq": ["SEQ_OPT_FLAGS="],
+                    "test-vpu": ["VPU_PP_OPT_FLAGS="]}
 
 
 def matching(lines, row):

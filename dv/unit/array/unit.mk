@@ -11,11 +11,14 @@ ARRAY_SRC := rtl/jm_pkg.sv -f rtl/array/array.f -f rtl/colred/colred.f -f dv/sva
 
 .PHONY: test-array test-array-large test-array-small test-array-round build-array
 
-# the large array columns are one hierarchical block. The dataflow optimization is off because
-# its merged expressions need several GB per file in the C++ compiler, and the compile runs four
-# jobs on separate files, since Verilator otherwise joins the files into one per job
+# The dataflow optimization is off on both builds. On the large build its merged expressions
+# need several GB per file in the C++ compiler. On the small build it doubled the compile, and
+# because it numbers its temporaries across the whole model, one mutated line changed nearly
+# every file of a mutant copy. The large array columns are one hierarchical block, and the
+# compile runs four jobs on separate files, since Verilator otherwise joins the files into one
+# per job.
 ARRAY_VFLAGS_large := -fno-dfg --build-jobs 4 --output-groups 0
-ARRAY_VFLAGS_small :=
+ARRAY_VFLAGS_small := -fno-dfg
 ARRAY_BUILDS ?= small
 COVERAGE_FILES += $(foreach build,$(ARRAY_BUILDS),\
 	$(foreach seed,$(ARRAY_SEEDS_$(build)),$(BUILD_DIR)/unit-array-$(build)/seed$(seed).dat))

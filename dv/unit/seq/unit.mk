@@ -9,10 +9,11 @@ SEQ_UNIT_DEPS := $(wildcard rtl/seq/* dv/sva/jm_seq* $(SEQ_UNIT_DIR)/*) rtl/jm_p
 	rtl/common/jm_fifo.sv dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv
 SEQ_SEEDS := 1 2 3 4
 
-# The testbench stays at -O1. At -O0 its small build took 98 user CPU seconds against about 190,
-# but a mutant copy that runs its seeds to a late failure then took about 800 CPU seconds
-# against 263.
-SEQ_OPT_FLAGS :=
+# The testbench's initial block becomes coroutines of about 100,000 lines, which dominate the
+# build, so make test compiles it at -O0. The mutant copies build it at -O1 (SEQ_OPT_FLAGS
+# empty), because a mutant whose seeds run on to the watchdog after a late failure took about
+# 800 CPU seconds at -O0 against 263.
+SEQ_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0
 COVERAGE_FILES += $(foreach build,$(BUILDS),$(foreach seed,$(SEQ_SEEDS),$(BUILD_DIR)/unit-seq-$(build)/seed$(seed).dat))
 
 $(BUILD_DIR)/unit-seq-large/Vtb_seq $(BUILD_DIR)/unit-seq-small/Vtb_seq: \

@@ -37,6 +37,11 @@ $(BUILD_DIR)/unit-vpu-reduce-large/Vtb_reduce $(BUILD_DIR)/unit-vpu-reduce-small
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # post-process commands on the whole unit against the reference model
+
+# The post-process testbench is compiled at -O0, because its builds cost far more than its
+# seeds. The mutant copies build it at -O1 (VPU_PP_OPT_FLAGS empty), so that a mutant that
+# hangs reaches the watchdog sooner.
+VPU_PP_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0
 VPU_PP_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/acc/acc.f -f rtl/sfu/sfu.f -f rtl/vpu/vpu.f \
 	-f dv/models/acc_models.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv dv/sva/jm_vpu_chk.sv \
 	dv/sva/jm_vpu_out_chk.sv dv/sva/jm_vpu_src_chk.sv dv/sva/jm_vpu_bind.sv $(VPU_UNIT_DIR)/tb_vpu.sv $(VPU_UNIT_DIR)/jm_vpu_pp_ref.cpp \
@@ -53,7 +58,7 @@ $(BUILD_DIR)/unit-vpu-pp-large/Vtb_vpu $(BUILD_DIR)/unit-vpu-pp-small/Vtb_vpu: \
 		$(BUILD_DIR)/unit-vpu-pp-%/Vtb_vpu: $(VPU_PP_DEPS)
 	@mkdir -p $(@D)
 	@echo "test-vpu post-process $*: build"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --top-module tb_vpu \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VPU_PP_OPT_FLAGS) --binary --timing -Wno-fatal --top-module tb_vpu \
 	  -GBUILD=$(build_value_$*) -CFLAGS -I$(abspath dv/model) -Mdir $(@D) -o Vtb_vpu $(VPU_PP_SOURCES) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 

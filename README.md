@@ -126,9 +126,11 @@ installed. The mutant copies compile through a cache of their own. An unmutated
 copy of each target's testbenches is built first (`make build-<unit>`),
 so that every row reuses the objects of each C++ file that its mutation
 leaves unchanged, also beside other rows of the same target
-(`dv/mutants/README.rst`). The control testbench is compiled at -O0, because
-its build costs far more than its runs. The sequencer testbench stays at
--O1, because its mutant copies run long at -O0 (times in
+(`dv/mutants/README.rst`). The control and sequencer testbenches are compiled at
+-O0, because their builds cost far more than their runs, and their
+mutant copies at -O1, because a mutant that hangs runs to the watchdog.
+The small array testbench is built without Verilator's dataflow
+optimization, which doubled its compile (times in
 `doc/known_issues.rst`, CI time). The PE, DMA, scratchpad and reduction
 testbenches, 2 to 12 MB of C++ each, are compiled as one file without
 precompiled headers,
