@@ -1074,7 +1074,9 @@ Verification
      - Met. ``.ci/run`` on 8 cores passed in 1,125 s at commit
        5796765. The CPU budget of 100 minutes is missed: 110.4 CPU
        minutes on 2 cores at commit 91635e4 (55.7 minutes of wall time)
-       and 138.8 on 8 cores (CI time below).
+       and 138.8 on 8 cores (CI time below). The changes of commits
+       6c158dd and 3ae3393 were measured per target and have not yet run
+       in ``.ci/run``.
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be met as written. The 256 KiB scratchpad cannot hold the
@@ -1189,9 +1191,9 @@ The wall time is within the hour, and the CPU time misses the budget of
 ``.ci/run`` on a fresh clone of commit 5796765 (the same checks, with
 the test helpers and the fail-fast check of the seed loops each in one
 place) passed in 1,125 s (18.8 minutes) with 138.8 CPU minutes. The
-mutants took 3,539 CPU seconds there against 2,609 on 2 cores, and the
-cause of the difference was not examined. At 6d1210e the 8-core run took 2,846 s and
-207.5 CPU minutes.
+mutants took 3,539 CPU seconds there against 2,609 on 2 cores, for the
+reasons given below. At 6d1210e the 8-core run took 2,846 s and 207.5
+CPU minutes.
 
 Two rounds of changes brought the CPU time down from 207.5 minutes. The
 first built each testbench once, compiled the control testbench at -O0
@@ -1199,7 +1201,7 @@ and checked the elaborated netlist once. The second took the mutants
 from 7,212 to 2,609 CPU seconds and the unit builds down by about 100.
 A mutant copy now stops at its first failing seed (``FAIL_FAST``), the
 copies compile through a cache of their own, and the first row of each
-target runs before the others so that the later rows reuse the objects
+target ran before the others so that the later rows reused the objects
 of every unchanged C++ file. The copies of the control testbench build
 at -O1 and those of the PE array without the dataflow optimization,
 whose numbering of temporaries otherwise changes every file. The PE,
@@ -1215,11 +1217,230 @@ build), the top-level runs 1,308 in this run (``mm_dr7_u8_mem`` 217,
 Perf on ``gemm_s8_s8`` put 98% of a top-level run in the Verilated model,
 and -O2 and -Os made the top-level runs slower, so no compiler setting
 of the harness was found that shortens them. The sequencer testbench's
-inlined initial block is one coroutine of 13.7 MB, which dominates its
-build, and its seeds of a hanging mutant run to the 20,000,000-cycle
-watchdog after the first error. Neither was changed.
+initial block becomes coroutines of 80,000 to 190,000 lines, which
+dominate its build. ``make test`` compiles it at -O0 since commit
+3ae3393 (below), and its mutant copies stay at -O1, because the seeds of
+a hanging mutant run to the 20,000,000-cycle watchdog after the first
+error.
 
 The control testbench is compiled at -O0, because its build outweighs
 its runs. Built and run by hand with the flags of ``make test-ctrl`` on
 the small build, ccache off, the build took 85, 209 and 240 CPU seconds
 at -O0, -O1 and -Os, and its three seeds 60, 8 and 3.
+
+Mutants on 8 and on 2 cores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make mutants`` runs (JOBS + 1) / 2 rows at once, four on 8 cores and
+one on 2. At commit 5796765 the first row of each target filled the
+copies' cache, and the other rows of the target started when it had
+ended. On 2 cores they then ran one at a time, and the second row
+compiled, for every later row, the unmutated version of the files that
+the first row had mutated. On 8 cores up to four rows started together,
+and each of them compiled those files, because none found them in the
+cache. The ``.ci/run`` logs of 91635e4 (2 cores) and 5796765 (8 cores)
+hold the same rows on the same RTL and tests. Rows 81 to 83 of
+``test-vpu`` took 54 to 63 CPU seconds on 8 cores against 11 to 13 on 2
+cores, rows 32 to 35 of ``test-sfu`` 38 to 47 against 23 to 26, and all
+rows together 3,324 against 2,442. The rest of the difference was not
+separated further. Rows that had no such misses were slower on the fully
+loaded 8 cores as well (the single row of ``test-acc`` took 100 CPU
+seconds against 62), and so was ``make test`` (3,952 against 3,360).
+
+Since commit 6c158dd, ``run.py`` first builds the testbenches of each
+target from an unmutated copy (``make build-<unit>`` with the variables
+of the copies, printed as a ``clean`` row), and the rows of the target
+start after that build. Each row then compiles only the files that its
+mutant changes, however many rows run at once. ``make mutants-run
+MUTANT_UNITS=vpu,sfu JOBS=3 MUTANT_JOBS=3`` (three rows at once) took 490
+CPU seconds on commit 9912249 and 441 on commit 6c158dd, with the same 15
+kills and 3 known survivors. Rows 80 to 82 of ``test-vpu``, which started
+together, took 33 to 44 CPU seconds before and 10 to 11 after. On 2
+cores the clean build takes the place of the first row's full compile
+and adds one Verilator conversion and link per target.
+``make mutants JOBS=3`` (two rows at once beside the equivalence
+proofs) on commit 3ae3393 gave every row the result that both
+``.ci/run`` logs above give it, 72 killed and 9 known survivors, and
+proved all 16 equivalences. It took 941 s of wall time and 2,401 CPU
+seconds on the shared machine, of which the eleven clean builds took
+717 and the rows 1,533. The first row of a target now compiles only the
+files that its mutant changes (row 47 of ``test-seq`` 8 CPU seconds,
+against 197 in the 2-core ``.ci/run``).
+
+Builds of make test
+~~~~~~~~~~~~~~~~~~~
+
+``make -k -j3 JOBS=3 test`` on commit 9912249, with Verilator run under
+``/usr/bin/time`` and ``build/ccache`` empty at the start, passed in
+3,102 CPU seconds on the shared machine at a load average of about 16.
+The 30 Verilator builds took 1,602 of them, the 134 top-level runs
+1,238, and the unit runs and Python checks the rest. ``make
+coverage-report`` on its files gave 3,205 of 3,243 lines, 1,848 of 1,886
+branches and 151 of 151 cover points. Every build compiles with
+``OPT_FAST=-O1``, ``OPT_SLOW=-O0``, ``OPT_GLOBAL=-O1``, ``--output-split
+20000`` and the coverage instrumentation, with precompiled headers where
+the C++ is split into several files. The builds of 40 CPU seconds or
+more (CPU seconds of Verilator and its C++ compile, objects including
+those of the Verilator runtime):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - CPU, s
+     - Objects
+     - C++, MB
+   * - Top level, small build
+     - 264
+     - 227
+     - 109
+   * - Sequencer, small build
+     - 205
+     - 25
+     - 43
+   * - PE array, small build
+     - 167
+     - 142
+     - 104
+   * - Accumulator, large build
+     - 111
+     - 109
+     - 51
+   * - Sequencer, large build
+     - 101
+     - 25
+     - 28
+   * - Post-process, large build
+     - 90
+     - 85
+     - 37
+   * - Control, large and small build
+     - 75 each
+     - 86 and 85
+     - 25 each
+   * - Feeder, small build
+     - 70
+     - 56
+     - 25
+   * - Special-function unit, 16 lanes
+     - 60
+     - 64
+     - 19
+   * - Post-process, small build
+     - 51
+     - 56
+     - 15
+   * - Feeder, large build
+     - 50
+     - 40
+     - 16
+   * - Accumulator, small build
+     - 49
+     - 64
+     - 18
+   * - Scratchpad, large build (one file)
+     - 44
+     - 6
+     - 12
+
+No testbench is built twice within ``make test``, and ``make coverage``
+reads the coverage files of its runs. ``make mutants`` builds the small
+testbench of each of its eleven targets once more, without the coverage
+instrumentation and with the control, sequencer and post-process
+testbenches at -O1 (the ``clean`` rows). Sharing those builds with
+``make test`` would need the mutant copies to run instrumented, one
+cache for both, and each clean build to wait for the matching build of
+``make test``, which runs beside it in ``make ci``. This was not done.
+
+Each setting below was tried with ``make -j1 JOBS=1 BUILD_DIR=build/exp/<name>
+test-<unit>`` on commit 9912249, the setting given on the command line,
+and compared with the build of the run above plus its seeds run again
+alone on that build. Only -O0 and the dataflow optimization were tried.
+Other ``--output-split`` sizes and precompiled headers were not
+measured again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Setting
+     - Build and seeds before, CPU s
+     - After, CPU s
+     - Taken
+   * - Sequencer, small build
+     - -O0
+     - 208
+     - 82
+     - yes
+   * - PE array, small build
+     - ``-fno-dfg`` (64 objects and 43 MB of C++)
+     - 174
+     - 91
+     - yes
+   * - Post-processor, its six testbenches
+     - -O0
+     - 168
+     - 101
+     - for the post-process testbench only
+   * - Accumulator, large build and adder
+     - -O0
+     - 139
+     - 118
+     - no
+   * - Accumulator, small build and adder
+     - -O0
+     - 68
+     - 57
+     - no
+   * - Special-function unit, both
+     - -O0
+     - 99
+     - 104
+     - no
+   * - Feeder, both builds
+     - -O0
+     - 164
+     - 313
+     - no
+   * - Scratchpad and its RAMs
+     - -O0
+     - 78
+     - 82
+     - no
+   * - Scoreboard, both configurations
+     - -O0
+     - 125
+     - 431
+     - no
+
+Every seed of the settings taken passed with the same output as before.
+The mutant copies keep the sequencer at -O1, where one of its coroutine
+files (127,000 lines) took 30 CPU seconds to compile by hand against 11
+at -O0. ``-ftime-report`` put 92% of it in the optimization passes,
+spread over inlining, SSA updates and alias analysis.
+``-fno-inline-functions-called-once`` left it at 30 s, ``-fno-inline``
+took 51 s and ``-Og`` 21 s, and -Og had already made the seeds of a
+hanging mutant slower (``dv/mutants/README.rst``), so the copies were not
+changed.
+The accumulator's gains of 21 and 11 CPU seconds were not taken in this
+round.
+On commit 3ae3393, ``make -k -j3 JOBS=3 test-seq test-array test-vpu
+test-feed test-pe``, the targets whose build rules changed, passed with
+every result line the same as in the run of 9912249 above. ``make
+coverage-report`` over their coverage files and those of the other
+targets from that run gave the same figures and the same unhit lines.
+The large sequencer build took 36 CPU seconds at -O0 there, against 101
+at -O1. The post-process testbenches were deleted and run again with
+``make test-vpu``, because their file targets do not depend on make
+variables, so a changed setting rebuilds them only in a fresh tree such
+as that of ``.ci/run``. The small sequencer, small array and
+post-process builds of these runs took most of their objects from the
+cache of the trials, so they give no CPU figure of their own.
+
+From the trials, the settings taken save about 340 CPU seconds of
+``make test`` (126 for the small sequencer, 65 for the large sequencer
+build, 83 for the array and 67 for the post-processor). That alone does
+not bring the 110.4 CPU minutes of the 2-core run of 91635e4 under 100,
+and the 2-core ``.ci/run`` has not been repeated. The largest remaining
+duplicate is the clean builds of the mutants, 717 CPU seconds in the
+run above (see above).

@@ -9,7 +9,7 @@ SEQ_UNIT_DEPS := $(wildcard rtl/seq/* dv/sva/jm_seq* $(SEQ_UNIT_DIR)/*) rtl/jm_p
 	rtl/common/jm_fifo.sv dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv
 SEQ_SEEDS := 1 2 3 4
 
-# The testbench's initial block becomes coroutines of about 100,000 lines, which dominate the
+# The testbench's initial block becomes coroutines of up to 190,000 lines, which dominate the
 # build, so make test compiles it at -O0. The mutant copies build it at -O1 (SEQ_OPT_FLAGS
 # empty), because a mutant whose seeds run on to the watchdog after a late failure took about
 # 800 CPU seconds at -O0 against 263.

@@ -120,8 +120,8 @@ Make runs `JOBS` jobs at once (the number of cores by default) unless `-j`
 is given, and prints the output of each job when it ends. The compile jobs
 of Verilator and the copies that `make mutants` builds take their slots
 from the same make job server, the mutants at most half of them. The
-top level is the exception and compiles with four jobs of its own, because
-it is the longest build of `make test`. C++ objects go through ccache (`build/ccache`) when it is
+small top level is the exception and compiles with `JOBS` jobs of its own
+(the large top with four), because it is the longest build of `make test`. C++ objects go through ccache (`build/ccache`) when it is
 installed. The mutant copies compile through a cache of their own. An unmutated
 copy of each target's testbenches is built first (`make build-<unit>`),
 so that every row reuses the objects of each C++ file that its mutation
@@ -209,7 +209,7 @@ packages.
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,205 of 3,243) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 91635e4 | `make coverage` in `.ci/run` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the top-level tests of the large build | 90% of each | 98.5% of lines (3,186 of 3,234) and 96.9% of branches (1,793 of 1,850), 151 of 151 cover points hit, commit 36187e2, by unit below. `mm_dr7_u8_mem` is left out (`doc/known_issues.rst`, Verification) | `make coverage-large`, outside CI |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending, in the `.ci/run` of commit 91635e4 (40.7 CPU minutes for the rows) | `make mutants` |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, and at most 100 CPU minutes so that 2 cores finish within an hour | 2 cores: passed in 3,340 s (55.7 minutes) with 110.4 CPU minutes (6,223 s user, 402 s system) at commit 91635e4, run as `taskset -c 0,1 ./.ci/run` beside other work on the remaining six cores. The CPU figure misses the 100 minutes by 10.4. 8 cores: passed in 1,125 s (18.8 minutes) with 138.8 CPU minutes at commit 5796765, which changes only test helpers and make recipes against 91635e4. Per target and what takes the time: `doc/known_issues.rst`, CI time. | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, and at most 100 CPU minutes so that 2 cores finish within an hour | 2 cores: passed in 3,340 s (55.7 minutes) with 110.4 CPU minutes (6,223 s user, 402 s system) at commit 91635e4, run as `taskset -c 0,1 ./.ci/run` beside other work on the remaining six cores. The CPU figure misses the 100 minutes by 10.4. 8 cores: passed in 1,125 s (18.8 minutes) with 138.8 CPU minutes at commit 5796765, which changes only test helpers and make recipes against 91635e4. Per target and what takes the time: `doc/known_issues.rst`, CI time. The build and mutant changes of commits 6c158dd and 3ae3393 have been measured per target only, not yet in `.ci/run`. | `.ci/run` |
 
 Coverage of the large build by unit, from `make coverage-large` on commit
 36187e2 (lines and branches of `rtl/`, cover points of `dv/sva`):
