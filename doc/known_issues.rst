@@ -1258,6 +1258,7 @@ kills and 3 known survivors. Rows 80 to 82 of ``test-vpu``, which started
 together, took 33 to 44 CPU seconds before and 10 to 11 after. On 2
 cores the clean build takes the place of the first row's full compile
 and adds one Verilator conversion and link per target.
+
 ``make mutants JOBS=3`` (two rows at once beside the equivalence
 proofs) on commit 3ae3393 gave every row the result that both
 ``.ci/run`` logs above give it, 72 killed and 9 known survivors, and
@@ -1273,10 +1274,11 @@ Builds of make test
 ``make -k -j3 JOBS=3 test`` on commit 9912249, with Verilator run under
 ``/usr/bin/time`` and ``build/ccache`` empty at the start, passed in
 3,102 CPU seconds on the shared machine at a load average of about 16.
-The 30 Verilator builds took 1,602 of them, the 134 top-level runs
-1,238, and the unit runs and Python checks the rest. ``make
-coverage-report`` on its files gave 3,205 of 3,243 lines, 1,848 of 1,886
-branches and 151 of 151 cover points. Every build compiles with
+The Verilator calls took 1,602 of them (30 builds and the four lints of
+``test-feed``), the 134 top-level runs 1,238, and the unit runs and
+Python checks the rest. ``make coverage-report`` on its files gave
+3,205 of 3,243 lines, 1,848 of 1,886 branches and 151 of 151 cover
+points. Every build compiles with
 ``OPT_FAST=-O1``, ``OPT_SLOW=-O0``, ``OPT_GLOBAL=-O1``, ``--output-split
 20000`` and the coverage instrumentation, with precompiled headers where
 the C++ is split into several files. The builds of 40 CPU seconds or
@@ -1414,24 +1416,26 @@ measured again.
      - no
 
 Every seed of the settings taken passed with the same output as before.
-The mutant copies keep the sequencer at -O1, where one of its coroutine
-files (127,000 lines) took 30 CPU seconds to compile by hand against 11
+The accumulator's gains of 21 and 11 CPU seconds were not taken in this
+round.
+
+The mutant copies keep the sequencer at -O1, where one coroutine file
+of its small build (127,000 lines) took 30 CPU seconds to compile by hand against 11
 at -O0. ``-ftime-report`` put 92% of it in the optimization passes,
 spread over inlining, SSA updates and alias analysis.
 ``-fno-inline-functions-called-once`` left it at 30 s, ``-fno-inline``
 took 51 s and ``-Og`` 21 s, and -Og had already made the seeds of a
 hanging mutant slower (``dv/mutants/README.rst``), so the copies were not
 changed.
-The accumulator's gains of 21 and 11 CPU seconds were not taken in this
-round.
+
 On commit 3ae3393, ``make -k -j3 JOBS=3 test-seq test-array test-vpu
 test-feed test-pe``, the targets whose build rules changed, passed with
 every result line the same as in the run of 9912249 above. ``make
 coverage-report`` over their coverage files and those of the other
 targets from that run gave the same figures and the same unhit lines.
 The large sequencer build took 36 CPU seconds at -O0 there, against 101
-at -O1. The post-process testbenches were deleted and run again with
-``make test-vpu``, because their file targets do not depend on make
+at -O1. The post-process testbenches were then deleted, built again and
+run with ``make test-vpu``, because their file targets do not depend on make
 variables, so a changed setting rebuilds them only in a fresh tree such
 as that of ``.ci/run``. The small sequencer, small array and
 post-process builds of these runs took most of their objects from the
@@ -1443,4 +1447,4 @@ build, 83 for the array and 67 for the post-processor). That alone does
 not bring the 110.4 CPU minutes of the 2-core run of 91635e4 under 100,
 and the 2-core ``.ci/run`` has not been repeated. The largest remaining
 duplicate is the clean builds of the mutants, 717 CPU seconds in the
-run above (see above).
+``make mutants`` run above.
