@@ -8,10 +8,11 @@ CTRL_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/regs/regs.f -f rtl/cm
 	$(CTRL_TB_DIR)/jm_ctrl_tb.sv
 CTRL_DEPS := $(wildcard rtl/*.sv rtl/*/* dv/sva/* $(CTRL_TB_DIR)/*)
 
-# The testbench is compiled at -O0. Its build took 85 CPU seconds against 209 at -O1, and its
-# three seeds 60 against 8. The mutant copies build it at -O1, because their compiler cache
+# The testbench is compiled at -O0 as one C++ file. Its build took 85 CPU seconds against 209
+# at -O1, and its three seeds 60 against 8. The split files cost another 33 s at -O0. The
+# mutant copies build it split at -O1 (CTRL_OPT_FLAGS empty), because their compiler cache then
 # holds most of its objects and a hanging mutant reaches the watchdog sooner.
-CTRL_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0
+CTRL_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0 $(VERILATOR_ONE_FILE)
 
 .PHONY: test-ctrl test-ctrl-large test-ctrl-small build-ctrl
 UNIT_TESTS += test-ctrl

@@ -38,10 +38,11 @@ $(BUILD_DIR)/unit-vpu-reduce-large/Vtb_reduce $(BUILD_DIR)/unit-vpu-reduce-small
 
 # post-process commands on the whole unit against the reference model
 
-# The post-process testbench is compiled at -O0, because its builds cost far more than its
-# seeds. The mutant copies build it at -O1 (VPU_PP_OPT_FLAGS empty), so that a mutant that
-# hangs reaches the watchdog sooner.
-VPU_PP_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0
+# The post-process testbench is compiled at -O0 as one C++ file, because its builds cost far
+# more than its seeds. The mutant copies build it split at -O1 (VPU_PP_OPT_FLAGS empty), so
+# that they share the objects of unchanged files and a mutant that hangs reaches the watchdog
+# sooner.
+VPU_PP_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0 $(VERILATOR_ONE_FILE)
 VPU_PP_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/acc/acc.f -f rtl/sfu/sfu.f -f rtl/vpu/vpu.f \
 	-f dv/models/acc_models.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv dv/sva/jm_vpu_chk.sv \
 	dv/sva/jm_vpu_out_chk.sv dv/sva/jm_vpu_src_chk.sv dv/sva/jm_vpu_bind.sv $(VPU_UNIT_DIR)/tb_vpu.sv $(VPU_UNIT_DIR)/jm_vpu_pp_ref.cpp \
