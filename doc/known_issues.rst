@@ -1075,7 +1075,7 @@ Verification
        5796765. The CPU budget of 100 minutes is missed: 110.4 CPU
        minutes on 2 cores at commit 91635e4 (55.7 minutes of wall time)
        and 138.8 on 8 cores (CI time below). The changes of commits
-       6c158dd and 3ae3393 were measured per target and have not yet run
+       6c158dd to 1a07dd9 were measured per target and have not yet run
        in ``.ci/run``.
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
@@ -1278,72 +1278,87 @@ The Verilator calls took 1,602 of them (30 builds and the four lints of
 ``test-feed``), the 134 top-level runs 1,238, and the unit runs and
 Python checks the rest. ``make coverage-report`` on its files gave
 3,205 of 3,243 lines, 1,848 of 1,886 branches and 151 of 151 cover
-points. Every build compiles with
-``OPT_FAST=-O1``, ``OPT_SLOW=-O0``, ``OPT_GLOBAL=-O1``, ``--output-split
-20000`` and the coverage instrumentation, with precompiled headers where
-the C++ is split into several files. The builds of 40 CPU seconds or
-more (CPU seconds of Verilator and its C++ compile, objects including
-those of the Verilator runtime):
+points. Every build there compiled with ``OPT_FAST=-O1``,
+``OPT_SLOW=-O0``, ``OPT_GLOBAL=-O1``, ``--output-split 20000`` and the
+coverage instrumentation, with precompiled headers where the C++ is
+split into several files. The builds of 40 CPU seconds or more (CPU
+seconds of Verilator and its C++ compile, objects including those of the
+Verilator runtime), beside their figures in the run of commit 1a07dd9
+at the end of this section:
 
 .. list-table::
    :header-rows: 1
 
    * - Testbench
-     - CPU, s
+     - CPU at 9912249, s
      - Objects
      - C++, MB
+     - CPU at 1a07dd9, s
    * - Top level, small build
      - 264
      - 227
      - 109
+     - 244
    * - Sequencer, small build
      - 205
      - 25
      - 43
+     - 60
    * - PE array, small build
      - 167
      - 142
      - 104
+     - 81 (64 objects, 43 MB)
    * - Accumulator, large build
      - 111
      - 109
      - 51
+     - 108
    * - Sequencer, large build
      - 101
      - 25
      - 28
+     - 40
    * - Post-process, large build
      - 90
      - 85
      - 37
+     - 39 (one file)
    * - Control, large and small build
      - 75 each
      - 86 and 85
      - 25 each
+     - 35 each (one file)
    * - Feeder, small build
      - 70
      - 56
      - 25
+     - 63
    * - Special-function unit, 16 lanes
      - 60
      - 64
      - 19
+     - 52
    * - Post-process, small build
      - 51
      - 56
      - 15
+     - 18 (one file)
    * - Feeder, large build
      - 50
      - 40
      - 16
+     - 46
    * - Accumulator, small build
      - 49
      - 64
      - 18
+     - 47
    * - Scratchpad, large build (one file)
      - 44
      - 6
      - 12
+     - 34
 
 No testbench is built twice within ``make test``, and ``make coverage``
 reads the coverage files of its runs. ``make mutants`` builds the small
@@ -1357,9 +1372,11 @@ cache for both, and each clean build to wait for the matching build of
 Each setting below was tried with ``make -j1 JOBS=1 BUILD_DIR=build/exp/<name>
 test-<unit>`` on commit 9912249, the setting given on the command line,
 and compared with the build of the run above plus its seeds run again
-alone on that build. Only -O0 and the dataflow optimization were tried.
-Other ``--output-split`` sizes and precompiled headers were not
-measured again.
+alone on that build. The one-file rows were tried on commit 3ae3393,
+where both variants were built the same way with ccache off. Only -O0,
+one C++ file and the dataflow optimization were tried. Other
+``--output-split`` sizes and precompiled headers with split files were
+not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -1384,6 +1401,16 @@ measured again.
      - 168
      - 101
      - for the post-process testbench only
+   * - Control, small build, ccache off
+     - one C++ file at -O0
+     - 109 (72 build, 37 seeds)
+     - 77 (40 build, 37 seeds)
+     - yes, both builds
+   * - Post-process, large build, ccache off
+     - one C++ file at -O0
+     - 65 (build, split at -O0)
+     - 47 (build)
+     - yes, both builds
    * - Accumulator, large build and adder
      - -O0
      - 139
@@ -1441,10 +1468,21 @@ as that of ``.ci/run``. The small sequencer, small array and
 post-process builds of these runs took most of their objects from the
 cache of the trials, so they give no CPU figure of their own.
 
-From the trials, the settings taken save about 340 CPU seconds of
-``make test`` (126 for the small sequencer, 65 for the large sequencer
-build, 83 for the array and 67 for the post-processor). That alone does
-not bring the 110.4 CPU minutes of the 2-core run of 91635e4 under 100,
-and the 2-core ``.ci/run`` has not been repeated. The largest remaining
+``make -k -j3 JOBS=3 test`` on commit 1a07dd9, which holds every setting
+taken above, was run in the same way as on 9912249 (Verilator under
+``/usr/bin/time``, ``build/ccache`` empty at the start) and passed in
+2,612 CPU seconds against 3,102. The Verilator calls took 1,063 against
+1,602, and the table above gives the builds. Every result line of the
+tests other than the CPU times, the top-level summary (136 passed, 0
+failed, ``cmd_rate_fences`` as the known failure) and every line of
+``make coverage-report`` (3,205 of 3,243
+lines, 1,848 of 1,886 branches, 151 of 151 cover points) were the same
+as on 9912249. The load average was about 7 against 16, and the
+top-level runs, whose code did not change, took 1,165 CPU seconds
+against 1,238, so part of the difference outside the builds comes from
+the load. The 2-core ``.ci/run`` has not been repeated, so whether CI
+now stays within 100 CPU minutes is not known. The mutant copies of
+1a07dd9 build with the same command lines as those of 3ae3393, because
+they clear both new settings. The largest remaining
 duplicate is the clean builds of the mutants, 717 CPU seconds in the
 ``make mutants`` run above.

@@ -126,16 +126,18 @@ installed. The mutant copies compile through a cache of their own. An unmutated
 copy of each target's testbenches is built first (`make build-<unit>`),
 so that every row reuses the objects of each C++ file that its mutation
 leaves unchanged, also beside other rows of the same target
-(`dv/mutants/README.rst`). The control and sequencer testbenches are compiled at
--O0, because their builds cost far more than their runs, and their
-mutant copies at -O1, because a mutant that hangs runs to the watchdog.
-The small array testbench is built without Verilator's dataflow
-optimization, which doubled its compile (times in
+(`dv/mutants/README.rst`). The control, sequencer and post-process
+testbenches are compiled at -O0, because their builds cost far more than
+their runs, and their mutant copies at -O1, because a mutant that hangs
+runs to the watchdog. The small array testbench is built without
+Verilator's dataflow optimization, which doubled its compile (times in
 `doc/known_issues.rst`, CI time). The PE, DMA, scratchpad and reduction
-testbenches, 2 to 12 MB of C++ each, are compiled as one file without
-precompiled headers,
-because the precompiled headers and the split files cost more than the
-one compile. The small PE build took 17.5 CPU seconds against 27.6 split
+testbenches, 2 to 12 MB of C++ each, and at -O0 the control and
+post-process testbenches (15 to 37 MB), are compiled as one file without
+precompiled headers, because the precompiled headers and the split files
+cost more than the one compile. The mutant copies of the control and
+post-process testbenches stay split, so that they share the objects of
+unchanged files. The small PE build took 17.5 CPU seconds against 27.6 split
 (`make test-pe-small`, ccache off), the two DMA builds 11.0 and 12.1
 against 26.5 and 30.6 (`make test-dma`), and the scratchpad builds 34.6
 and 58.1 against 44.8 and 72.7 (`make test-spad-small` and `make
@@ -209,7 +211,7 @@ packages.
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,205 of 3,243) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 91635e4 | `make coverage` in `.ci/run` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the top-level tests of the large build | 90% of each | 98.5% of lines (3,186 of 3,234) and 96.9% of branches (1,793 of 1,850), 151 of 151 cover points hit, commit 36187e2, by unit below. `mm_dr7_u8_mem` is left out (`doc/known_issues.rst`, Verification) | `make coverage-large`, outside CI |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending, in the `.ci/run` of commit 91635e4 (40.7 CPU minutes for the rows) | `make mutants` |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, and at most 100 CPU minutes so that 2 cores finish within an hour | 2 cores: passed in 3,340 s (55.7 minutes) with 110.4 CPU minutes (6,223 s user, 402 s system) at commit 91635e4, run as `taskset -c 0,1 ./.ci/run` beside other work on the remaining six cores. The CPU figure misses the 100 minutes by 10.4. 8 cores: passed in 1,125 s (18.8 minutes) with 138.8 CPU minutes at commit 5796765, which changes only test helpers and make recipes against 91635e4. Per target and what takes the time: `doc/known_issues.rst`, CI time. The build and mutant changes of commits 6c158dd and 3ae3393 have been measured per target only, not yet in `.ci/run`. | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, and at most 100 CPU minutes so that 2 cores finish within an hour | 2 cores: passed in 3,340 s (55.7 minutes) with 110.4 CPU minutes (6,223 s user, 402 s system) at commit 91635e4, run as `taskset -c 0,1 ./.ci/run` beside other work on the remaining six cores. The CPU figure misses the 100 minutes by 10.4. 8 cores: passed in 1,125 s (18.8 minutes) with 138.8 CPU minutes at commit 5796765, which changes only test helpers and make recipes against 91635e4. Per target and what takes the time: `doc/known_issues.rst`, CI time. The build and mutant changes of commits 6c158dd to 1a07dd9 have been measured per target only (`make test` with `JOBS=3` on the shared machine took 2,612 CPU seconds at 1a07dd9 against 3,102 at 9912249), not yet in `.ci/run`. | `.ci/run` |
 
 Coverage of the large build by unit, from `make coverage-large` on commit
 36187e2 (lines and branches of `rtl/`, cover points of `dv/sva`):
