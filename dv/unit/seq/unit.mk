@@ -9,10 +9,11 @@ SEQ_UNIT_DEPS := $(wildcard rtl/seq/* dv/sva/jm_seq* $(SEQ_UNIT_DIR)/*) rtl/jm_p
 	rtl/common/jm_fifo.sv dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv
 SEQ_SEEDS := 1 2 3 4
 
-# The testbench stays at -O1. At -O0 its small build took 98 user CPU seconds against about 190,
-# but a mutant copy that runs its seeds to a late failure then took about 800 CPU seconds
-# against 263.
-SEQ_OPT_FLAGS :=
+# The testbench's initial block becomes coroutines of up to 190,000 lines, which dominate the
+# build, so make test compiles it at -O0. The mutant copies build it at -O1 (SEQ_OPT_FLAGS
+# empty), because a mutant whose seeds run on to the watchdog after a late failure took about
+# 800 CPU seconds at -O0 against 263.
+SEQ_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0
 COVERAGE_FILES += $(foreach build,$(BUILDS),$(foreach seed,$(SEQ_SEEDS),$(BUILD_DIR)/unit-seq-$(build)/seed$(seed).dat))
 
 $(BUILD_DIR)/unit-seq-large/Vtb_seq $(BUILD_DIR)/unit-seq-small/Vtb_seq: \
@@ -23,7 +24,9 @@ $(BUILD_DIR)/unit-seq-large/Vtb_seq $(BUILD_DIR)/unit-seq-small/Vtb_seq: \
 	  -GBUILD=$(build_value_$*) -Mdir $(@D) -o Vtb_seq $(SEQ_UNIT_SOURCES) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
-.PHONY: test-seq
+.PHONY: test-seq build-seq
+build-seq: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-seq-$(build)/Vtb_seq)
+
 test-seq: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-seq-$(build)/Vtb_seq)
 	@status=0; \
 	$(foreach build,$(BUILDS), \

@@ -37,6 +37,12 @@ $(BUILD_DIR)/unit-vpu-reduce-large/Vtb_reduce $(BUILD_DIR)/unit-vpu-reduce-small
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # post-process commands on the whole unit against the reference model
+
+# The post-process testbench is compiled at -O0 as one C++ file, because its builds cost far
+# more than its seeds. The mutant copies build it split at -O1 (VPU_PP_OPT_FLAGS empty), so
+# that they share the objects of unchanged files and a mutant that hangs reaches the watchdog
+# sooner.
+VPU_PP_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0 $(VERILATOR_ONE_FILE)
 VPU_PP_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/acc/acc.f -f rtl/sfu/sfu.f -f rtl/vpu/vpu.f \
 	-f dv/models/acc_models.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv dv/sva/jm_vpu_chk.sv \
 	dv/sva/jm_vpu_out_chk.sv dv/sva/jm_vpu_src_chk.sv dv/sva/jm_vpu_bind.sv $(VPU_UNIT_DIR)/tb_vpu.sv $(VPU_UNIT_DIR)/jm_vpu_pp_ref.cpp \
@@ -53,14 +59,18 @@ $(BUILD_DIR)/unit-vpu-pp-large/Vtb_vpu $(BUILD_DIR)/unit-vpu-pp-small/Vtb_vpu: \
 		$(BUILD_DIR)/unit-vpu-pp-%/Vtb_vpu: $(VPU_PP_DEPS)
 	@mkdir -p $(@D)
 	@echo "test-vpu post-process $*: build"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --top-module tb_vpu \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VPU_PP_OPT_FLAGS) --binary --timing -Wno-fatal --top-module tb_vpu \
 	  -GBUILD=$(build_value_$*) -CFLAGS -I$(abspath dv/model) -Mdir $(@D) -o Vtb_vpu $(VPU_PP_SOURCES) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-.PHONY: test-vpu
-test-vpu: $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt \
-		$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce) \
-		$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu)
+.PHONY: test-vpu build-vpu
+VPU_BINARIES := $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt \
+	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce) \
+	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu)
+
+build-vpu: $(VPU_BINARIES)
+
+test-vpu: $(VPU_BINARIES)
 	@status=0; \
 	$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-mul/run.dat \
 	  > $(BUILD_DIR)/unit-vpu-mul/run.log 2>&1 || status=1; \
