@@ -5,6 +5,7 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := help
 
 VERILATOR ?= verilator
+VERIBLE_FORMAT ?= verible-verilog-format
 VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 YOSYS ?= yosys
@@ -130,9 +131,16 @@ include dv/formal.mk
 
 # lint
 .PHONY: lint-large lint-small lint-mutants lint-verilator-small lint-verilator-large-column \
-	lint-verilator-large-top lint-slang-large lint-slang-small
+	lint-verilator-large-top lint-slang-large lint-slang-small lint-format
 
-lint: tools .WAIT lint-large lint-small lint-mutants
+lint: tools .WAIT lint-large lint-small lint-mutants lint-format
+
+# the design and its bound checkers are kept in Verible's default format
+lint-format:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "missing tool: $(VERIBLE_FORMAT)"; exit 1; }
+	@status=0; for file in $$(git ls-files 'rtl/*.sv' 'dv/sva/*.sv'); do \
+	  $(VERIBLE_FORMAT) "$$file" | cmp -s - "$$file" || { echo "not in Verible format: $$file"; status=1; }; \
+	done; exit $$status
 
 lint-small: lint-verilator-small lint-slang-small
 lint-large: lint-verilator-large-column lint-verilator-large-top lint-slang-large

@@ -164,7 +164,7 @@ module jm_axi_mst_chk
   else $error("write data %0d bursts ahead of its address", w_bursts_ahead);
 
   // the engine issues only its own IDs, and a response must match an outstanding burst of its ID
-  int reads_by_id[1<<AXI_ID_W];
+  int reads_by_id [1<<AXI_ID_W];
   int writes_by_id[1<<AXI_ID_W];
 
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->

@@ -21,39 +21,39 @@ module jm_cmd_chk
     input logic         dma_cmd_idle,
     input logic         seq_cmd_idle,
 
-    input logic                      cmd_axi_ar_valid,
-    input logic                      cmd_axi_ar_ready,
-    input jm_axi_addr_t              cmd_axi_ar,
-    input logic                      cmd_axi_aw_valid,
-    input logic                      cmd_axi_aw_ready,
-    input jm_axi_addr_t              cmd_axi_aw,
-    input logic                      axi_cmd_b_valid,
-    input logic                      record_issue,
-    input logic         [SLOT_W-1:0] record_slot,
-    input logic         [jm_cmd_pkg::REC_COUNT_W-1:0] record_count,
-    input logic                      cmd_vpu_pp_valid,
-    input logic                      cmd_vpu_pp_ready,
-    input jm_pp_desc_t               cmd_vpu_pp,
+    input logic                                        cmd_axi_ar_valid,
+    input logic                                        cmd_axi_ar_ready,
+    input jm_axi_addr_t                                cmd_axi_ar,
+    input logic                                        cmd_axi_aw_valid,
+    input logic                                        cmd_axi_aw_ready,
+    input jm_axi_addr_t                                cmd_axi_aw,
+    input logic                                        axi_cmd_b_valid,
+    input logic                                        record_issue,
+    input logic         [                  SLOT_W-1:0] record_slot,
+    input logic         [ jm_cmd_pkg::REC_COUNT_W-1:0] record_count,
+    input logic                                        cmd_vpu_pp_valid,
+    input logic                                        cmd_vpu_pp_ready,
+    input jm_pp_desc_t                                 cmd_vpu_pp,
     input logic         [jm_cmd_pkg::RETIRE_DEPTH-1:0] sb_cmd_granted,
 
     // decode, retirement queue and stop point
-    input logic                            dec_valid,
-    input logic                            dec_ready,
-    input jm_cmd_pkg::jm_cmd_kind_e        dec_kind,
-    input logic                            rq_push,
-    input logic               [CMD_ID_W-1:0] rq_wr,
-    input logic                            rq_pop,
-    input logic               [CMD_ID_W-1:0] rq_rd,
-    input logic                 [SLOT_W-1:0] rq_push_slot,
-    input logic                      [2:0] done_valid,
-    input jm_done_t                  [2:0] done,
-    input logic                            cmd_running,
-    input logic                            cmd_aborting,
-    input logic                            cmd_finish,
-    input logic                            record_error,
-    input logic                 [SLOT_W-1:0] sweep_end,
-    input logic                            cmd_stop,
-    input logic               [CMD_ID_W-1:0] cmd_stop_id,
+    input logic                                    dec_valid,
+    input logic                                    dec_ready,
+    input jm_cmd_pkg::jm_cmd_kind_e                dec_kind,
+    input logic                                    rq_push,
+    input logic                     [CMD_ID_W-1:0] rq_wr,
+    input logic                                    rq_pop,
+    input logic                     [CMD_ID_W-1:0] rq_rd,
+    input logic                     [  SLOT_W-1:0] rq_push_slot,
+    input logic                     [         2:0] done_valid,
+    input jm_done_t                 [         2:0] done,
+    input logic                                    cmd_running,
+    input logic                                    cmd_aborting,
+    input logic                                    cmd_finish,
+    input logic                                    record_error,
+    input logic                     [  SLOT_W-1:0] sweep_end,
+    input logic                                    cmd_stop,
+    input logic                     [CMD_ID_W-1:0] cmd_stop_id,
 
     input logic       fetch_beat,
     input logic [1:0] fetch_resp,
@@ -112,19 +112,31 @@ module jm_cmd_chk
   else $error("post-process descriptor dropped before ready");
 
   // the engines see the abort end only after both reported idle
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(cmd_eng_abort) |-> $past(dma_cmd_idle && seq_cmd_idle))
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      cmd_eng_abort
+  ) |-> $past(
+      dma_cmd_idle && seq_cmd_idle
+  ))
   else $error("abort released before the DMA and the sequencer were idle");
 
   // nothing younger than a known failure is offered to an engine
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_stop && cmd_dma_desc_valid |-> age(cmd_dma_desc.job.id, rq_rd) < age(cmd_stop_id, rq_rd))
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_stop && cmd_dma_desc_valid |-> age(
+      cmd_dma_desc.job.id, rq_rd
+  ) < age(
+      cmd_stop_id, rq_rd
+  ))
   else $error("DMA descriptor of id %0d offered behind a failure", cmd_dma_desc.job.id);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_stop && cmd_seq_mm_valid |-> age(cmd_seq_mm.job.id, rq_rd) < age(cmd_stop_id, rq_rd))
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_stop && cmd_seq_mm_valid |-> age(
+      cmd_seq_mm.job.id, rq_rd
+  ) < age(
+      cmd_stop_id, rq_rd
+  ))
   else $error("matmul descriptor of id %0d offered behind a failure", cmd_seq_mm.job.id);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_stop && cmd_vpu_pp_valid |-> age(cmd_vpu_pp.job.id, rq_rd) < age(cmd_stop_id, rq_rd))
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_stop && cmd_vpu_pp_valid |-> age(
+      cmd_vpu_pp.job.id, rq_rd
+  ) < age(
+      cmd_stop_id, rq_rd
+  ))
   else $error("post-process descriptor of id %0d offered behind a failure", cmd_vpu_pp.job.id);
 
   // a descriptor reaches its engine only while its command is granted
@@ -157,8 +169,13 @@ module jm_cmd_chk
   // records are issued in ring order from the oldest command not yet retired
   assert property (@(posedge clk) disable iff (!rst_n)
       record_issue |-> record_slot == ((cmd_regs_status.head + SLOT_W'(record_count)) & mask))
-  else $error("record for slot %0d with head at %0d and %0d in flight", record_slot,
-              cmd_regs_status.head, record_count);
+  else
+    $error(
+        "record for slot %0d with head at %0d and %0d in flight",
+        record_slot,
+        cmd_regs_status.head,
+        record_count
+    );
 
   // command state by retirement queue entry
   logic issue;
@@ -272,8 +289,12 @@ module jm_cmd_chk
   else $error("fence issued with an earlier engine command not done");
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && issue_engine && fence_q |-> rq_rd == fence_id_q)
-  else $error("engine command id %0d issued before the records ahead of fence id %0d returned",
-              rq_wr, fence_id_q);
+  else
+    $error(
+        "engine command id %0d issued before the records ahead of fence id %0d returned",
+        rq_wr,
+        fence_id_q
+    );
 
   // no descriptor younger than the stop point is offered once the stop point is set; the one
   // already in a descriptor register can still be taken until the drain
@@ -290,8 +311,11 @@ module jm_cmd_chk
     fail_now = issue && (dec_kind == jm_cmd_pkg::KIND_FAIL);
     fail_now_id = rq_wr;
     for (int e = 0; e < ENGINES; e++) begin
-      if (done_valid[e] && done[e].error &&
-          (!fail_now || age(done[e].job.id, rq_rd) < age(fail_now_id, rq_rd))) begin
+      if (done_valid[e] && done[e].error && (!fail_now || age(
+              done[e].job.id, rq_rd
+          ) < age(
+              fail_now_id, rq_rd
+          ))) begin
         fail_now = 1'b1;
         fail_now_id = done[e].job.id;
       end
@@ -326,9 +350,15 @@ module jm_cmd_chk
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_stop
     assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort || !cmd_running)
-        new_offer[e] && fail_late_q |-> age(eng_id[e], rq_rd) < age(fail_id_late_q, rq_rd))
-    else $error("engine %0d offered id %0d, younger than failing id %0d", e, eng_id[e],
-                fail_id_late_q);
+        new_offer[e] && fail_late_q |-> age(
+        eng_id[e], rq_rd
+    ) < age(
+        fail_id_late_q, rq_rd
+    ))
+    else
+      $error(
+          "engine %0d offered id %0d, younger than failing id %0d", e, eng_id[e], fail_id_late_q
+      );
   end
 
   // a drain ends with every slot up to the latched tail retired, unless a record write failed
@@ -396,7 +426,9 @@ module jm_cmd_chk
 
   // matmul format pairs and output conversions of matmuls and post-processes
   covergroup cg_formats with function sample (jm_in_fmt_e a_fmt, jm_in_fmt_e b_fmt);
-    cp_pair: coverpoint {a_fmt, b_fmt} {
+    cp_pair: coverpoint {
+      a_fmt, b_fmt
+    } {
       bins int8_int8 = {{FMT_INT8, FMT_INT8}};
       bins int8_uint8 = {{FMT_INT8, FMT_UINT8}};
       bins uint8_int8 = {{FMT_UINT8, FMT_INT8}};
@@ -423,7 +455,7 @@ module jm_cmd_chk
   endgroup
 
   cg_formats format_cover = new;
-  cg_output output_cover = new;
+  cg_output  output_cover = new;
 
   always @(posedge clk) begin
     if (rst_n && cmd_seq_mm_valid && cmd_seq_mm_ready) begin

@@ -239,8 +239,12 @@ module jm_dma_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort) !idle_left)
-  else $error("idle with %0d command and %0d sequencer descriptors not done", cmd_jobs.size(),
-              seq_jobs.size());
+  else
+    $error(
+        "idle with %0d command and %0d sequencer descriptors not done",
+        cmd_jobs.size(),
+        seq_jobs.size()
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort) !cmd_done_wrong)
   else $error("command queue done for slot %0d out of order", dma_cmd_done_job.slot);
@@ -249,7 +253,7 @@ module jm_dma_chk
   else $error("sequencer queue done for slot %0d out of order", dma_seq_done_job.slot);
 
   // a waiting command head is passed by at most DMA_SEQ_RUN sequencer grants of its engine
-  int passed_q;
+  int   passed_q;
   logic cmd_waits;
 
   assign cmd_waits = queue_valid[DMA_QUEUE_CMD] && order_in_ready[DMA_QUEUE_CMD] && !cmd_eng_abort &&

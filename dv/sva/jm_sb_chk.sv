@@ -44,7 +44,7 @@ module jm_sb_chk #(
     input logic [    IDS-1:0]              sb_live,
     input logic [    IDS-1:0]              sb_complete,
     input logic [    IDS-1:0][    IDS-1:0] sb_older,
-    input logic free_last
+    input logic                            free_last
 );
 
   // grant latency from the last accepted range or the last release

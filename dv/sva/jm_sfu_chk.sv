@@ -32,24 +32,30 @@ module jm_sfu_chk
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // fixed latency, no stall
-    assert property (@(posedge clk) disable iff (!rst_n)
-        settled |-> sfu_vpu_valid_o[lane] == $past(vpu_sfu_valid_s0[lane], SFU_LATENCY))
+    assert property (@(posedge clk) disable iff (!rst_n) settled |-> sfu_vpu_valid_o[lane] == $past(
+        vpu_sfu_valid_s0[lane], SFU_LATENCY
+    ))
     else $error("lane %0d: valid out of step with its argument", lane);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sfu_vpu_valid_o[lane] |-> !$isunknown(sfu_vpu_result_o[lane]));
+    assert property (@(posedge clk) disable iff (!rst_n) sfu_vpu_valid_o[lane] |-> !$isunknown(
+        sfu_vpu_result_o[lane]
+    ));
 
     // pass-through and canonical NaN
-    assert property (@(posedge clk) disable iff (!rst_n)
-        settled && sfu_vpu_valid_o[lane] && $past(vpu_sfu_fn_s0[lane], SFU_LATENCY) == SFU_NONE
-        |-> sfu_vpu_result_o[lane] == $past(vpu_sfu_arg_s0[lane], SFU_LATENCY))
+    assert property (@(posedge clk) disable iff (!rst_n) settled && sfu_vpu_valid_o[lane] && $past(
+        vpu_sfu_fn_s0[lane], SFU_LATENCY
+    ) == SFU_NONE |-> sfu_vpu_result_o[lane] == $past(
+        vpu_sfu_arg_s0[lane], SFU_LATENCY
+    ))
     else $error("lane %0d: SFU_NONE changed its argument", lane);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        settled && sfu_vpu_valid_o[lane] && $past(vpu_sfu_fn_s0[lane], SFU_LATENCY) != SFU_NONE
-            && $past(vpu_sfu_arg_s0[lane][30:23], SFU_LATENCY) == 8'hFF
-            && $past(vpu_sfu_arg_s0[lane][22:0], SFU_LATENCY) != '0
-        |-> sfu_vpu_result_o[lane] == CANONICAL_NAN)
+    assert property (@(posedge clk) disable iff (!rst_n) settled && sfu_vpu_valid_o[lane] && $past(
+        vpu_sfu_fn_s0[lane], SFU_LATENCY
+    ) != SFU_NONE && $past(
+        vpu_sfu_arg_s0[lane][30:23], SFU_LATENCY
+    ) == 8'hFF && $past(
+        vpu_sfu_arg_s0[lane][22:0], SFU_LATENCY
+    ) != '0 |-> sfu_vpu_result_o[lane] == CANONICAL_NAN)
     else $error("lane %0d: NaN argument without the canonical NaN", lane);
   end
 
