@@ -1057,8 +1057,9 @@ Verification
    * - House style of the RTL
      - Read at commit d3dc86a with a script over every ``always_ff`` block
        and with ``verible-verilog-format`` (default settings) on every
-       file, which no make target runs. Every file holds one module or
-       package, every struct is packed and every file is formatted. The
+       file. Every file holds one module or package, every struct is
+       packed and every file is formatted, which ``make lint`` checks for
+       ``rtl/`` and ``dv/sva/`` (the unit testbenches are not checked). The
        registers without a reset were checked by name only and hold data.
        About 100 register assignments still load in every cycle without
        an enable: the valid bits and delay lines of pipelines (accumulator

@@ -102,7 +102,7 @@ run, the package step included.
 
 | Target | Checks |
 |---|---|
-| `make lint` | Verilator -Wall and slang on both builds, and a check that every mutant row still finds its line |
+| `make lint` | Verilator -Wall and slang on both builds, a check that every mutant row still finds its line, and a check that `rtl/` and `dv/sva/` are in Verible's default format |
 | `make elab` | Yosys with read_slang on both builds: latches, combinational loops, undriven and multiply driven nets, checked once on the flat netlist that read_slang returns |
 | `make test` | unit testbenches on both builds, small-build top-level tests |
 | `make coverage` | line and branch coverage of `rtl/` from the runs of `make test`, 90% of each, and every cover point of `dv/sva` hit (`dv/tests/README.rst`) |
