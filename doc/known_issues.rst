@@ -658,29 +658,23 @@ Verification
    * - Check
      - State
    * - Large-build top-level tests (``make test-top-large``)
-     - Run outside CI. The tests of ``top_large.list`` ran on commit
-       ade6159, the first with the accumulator's read hold and the RAM
-       models that change their read data after its valid cycle, on the
-       large top instrumented for coverage (the top-level part of ``make
-       coverage-large``, with some tests started by hand from the end of
-       the list on the same binary to use idle cores). 121 of the 122
-       tests other than ``mm_dr7_u8_mem`` passed, among them the held-data
-       tests, the control tests and ``mm_dr7_u8_mem_tile`` (K = 65,536
-       from memory, 69,992 cycles). ``dma_load_beside_matmul`` failed as
-       listed (Failing tests), at 0.61 load beats per cycle beside a
-       matmul. The stop point of the
-       command processor (commit 89bdeb4) came after this run and was
-       tested on the small build and in ``make test-ctrl`` on both builds
-       only. ``mm_dr7_u8_mem`` (six matmuls at K = 65,536 with operands in
-       memory) passed on the large build at commit 471e8a8 in 591,910
-       cycles, 2,440 s of wall time and 2,136 s of CPU time on a machine
-       with a load average near 35, with the binary of ``make
-       build/top-large/jm_top_tb`` started by hand. The large model
-       simulates a few hundred cycles per second. The large PE column is
-       a Verilator hierarchical block through ``jm_pe_col_large``, a
-       wrapper without parameters, because Verilator rebuilds a
-       parameterized hierarchical block inside its parent. ``make
-       test-array-large`` was not run on these commits.
+     - Run outside CI. ``make -k -j4 JOBS=4 test-top-large`` ran on
+       commit 2091219, after the fence change of the command processor,
+       in 47 minutes of wall time and 9,062 CPU seconds on a shared
+       machine, with a peak of 1.96 GB and the wall-clock limit of a run
+       raised to 7,200 s (``JM_TEST_TIMEOUT``) because of the load. 131 of
+       the 132 tests passed, among them ``mm_dr7_u8_mem`` (six matmuls at
+       K = 65,536 with operands in memory, 591,910 cycles, 1,166 CPU
+       seconds), ``mm_dr7_u8_mem_tile`` (69,992 cycles) and
+       ``cmd_rate_fences``. ``dma_load_beside_matmul`` failed as listed
+       (Failing tests). The six ordering tests of ``jm_test_sync.cpp``,
+       added after that commit, passed on the large build at commit
+       ffc3213 (``make top-large-<test>``). The large model simulates a
+       few hundred cycles per second. The large PE column is a Verilator
+       hierarchical block through ``jm_pe_col_large``, a wrapper without
+       parameters, because Verilator rebuilds a parameterized hierarchical
+       block inside its parent. ``make test-array-large`` was not run on
+       these commits.
    * - ``make formal``
      - Part of CI. It runs every SymbiYosys task of the scoreboard, the
        command processor, the scratchpad arbiter and the DMA, each with a

@@ -61,14 +61,10 @@ operands from memory and stores C through its own DMA queue.
 | Transposed A (double-buffered transpose buffer) and transposed B (column-wise weight load) for every format | built, tested at the top level (both builds) and in the feeder testbench (both builds) |
 
 The large build's top-level tests were last run in full on commit
-1bbf03b (112 of 114 passed, `dma_load_beside_matmul` misses its rate
-figure on the large build). On commit ade6159, with the accumulator's
-read hold, 121 of the 122 tests other than `mm_dr7_u8_mem` passed and
-`dma_load_beside_matmul` failed as listed.
-On commit 36187e2 the same tests ran on the large top instrumented for
-coverage in `make coverage-large`, where 121 of the 122 tests other than `mm_dr7_u8_mem` passed and `dma_load_beside_matmul` failed as listed.
-`mm_dr7_u8_mem` passed on the large build at commit 471e8a8 in 591,910
-cycles (`doc/known_issues.rst`, Verification).
+2091219 (`make test-top-large`): 131 of the 132 tests passed, among them
+`mm_dr7_u8_mem` (591,910 cycles) and `cmd_rate_fences`, and
+`dma_load_beside_matmul` failed as listed. The six ordering tests added
+after that commit passed on the large build at ffc3213.
 `doc/known_issues.rst` lists every missing feature, every test that fails
 or cannot run, and every missed target.
 
@@ -176,15 +172,11 @@ tests and their coverage run outside CI (`make test-array-large`,
 because their build and runs take more than an hour, beyond CI's
 half-hour aim.
 `doc/known_issues.rst` gives the measured times of a CI run and of the
-large-build top-level tests beside it. The large build's top-level tests
-last ran at commit 36187e2, on the instrumented top of `make
-coverage-large`: 121 of the 122 tests other than `mm_dr7_u8_mem` passed,
-and `dma_load_beside_matmul` failed as listed in
-`dv/tests/known_failures.txt`. `mm_dr7_u8_mem` last passed on the large
-build at commit 471e8a8. The six tests added after 36187e2
-(`pp_in_place`, `dma_overlap_rows`, `pp_rate_normalize`,
-`pp_rate_reduce`, `cmd_rate_records`, `cmd_rate_fences`) have run on the
-small build only.
+large-build top-level tests beside it. `make test-top-large` last ran
+at commit 2091219, with 131 of 132 tests passed and
+`dma_load_beside_matmul` failing as listed in
+`dv/tests/known_failures.txt`, in 47 minutes with four jobs on a shared
+machine (1.96 GB peak).
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang and
 Verible, as installed on the flow machines. `.ci/run` installs the Debian
