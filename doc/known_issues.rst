@@ -1010,15 +1010,14 @@ Verification
    * - New tests on the large build
      - ``pp_in_place``, ``dma_overlap_rows``, ``pp_rate_normalize``,
        ``pp_rate_reduce``, ``cmd_rate_records`` and ``cmd_rate_fences``
-       are in ``top_large.list`` but have not run on the large build. The
-       large build's figure for a row reduction over rows of eight beats
-       (10 cycles per row, one idle cycle after every fourth beat) has
-       not been measured.
+       passed on the large build at commit 2091219 in ``make
+       test-top-large``. The large build's row reduction over rows of
+       eight beats measured 9.000 cycles per row (9.062 for sub_exp with
+       the row sum) against the 10 specified.
    * - Fences that do not wait for earlier records (commit e76e358)
-     - The large top has not run on this commit. The large build's rate
-       of one fence per cycle was measured only in ``make test-ctrl``
-       (1.00 cycles per fence at zero memory latency), and
-       ``cmd_rate_fences`` was not run on the large build. The testbench memories apply a write when
+     - ``cmd_rate_fences`` passed on the large build at commit 2091219
+       at 1.00 cycles per fence, with 1.00 cycles from a record's B
+       response to the next record's AW. The testbench memories apply a write when
        its W beats arrive, in the order of the AW handshakes, so a memory
        that makes writes of one ID visible out of that order, which the
        interface excludes, is not modelled, and no test sees a record
