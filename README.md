@@ -279,13 +279,13 @@ minimum input delay was 0, and have not been laid out again since.
 | `cmd_retire` | command processor: retirement | 786f765 | 6,562 | 0.570 | 0.082 | 0.827 | 0.038 | 3.4 GB, 22 min | pass |
 | `cmd_ranges` | command processor: range checks | 424e0f4 | 1,836 | 0.668 | 0.072 | 0.990 | 0.051 | 1.9 GB, 16 min | pass |
 | `cmd_queue` | command processor: DMA queue (one of three engine queues) | not run |  |  |  |  |  |  | not run in the time available |
-| `feed_walk` | feeder: one of three walkers | not run |  |  |  |  |  |  | not run in the time available |
+| `feed_walk` | feeder: one of three walkers | 9912249 | 2,197 | 0.143 | 0.084 | 0.629 | 0.037 | 2.2 GB, 7 min | pass |
 | `feed_reader` | feeder: one of three readers | not run |  |  |  |  |  |  | not run in the time available |
-| `feed_pick` | feeder: scale picker | not run |  |  |  |  |  |  | not run in the time available |
-| `feed_launch` | feeder: launcher | not run |  |  |  |  |  |  | not run in the time available |
-| `feed_skew` | feeder: skew | not run |  |  |  |  |  |  | not run in the time available |
+| `feed_pick` | feeder: scale picker | 2091219 | 5,853 | -0.139 | 0.052 | 0.481 | 0.037 | 3.3 GB, 20 min | fail, first attempt: setup at WC misses by 0.139 ns on a combinational path from the input `pass_scale_addr` to the output `out_scale` (1.18 ns of logic against the 1.04 ns that the port budget leaves), after the flow's own repair. The second attempt, a shorter path in the RTL, was not laid out in the time available |
+| `feed_launch` | feeder: launcher | 9912249 | 2,627 | 0.609 | 0.058 | 0.842 | 0.026 | 2.2 GB, 8 min | pass |
+| `feed_skew` | feeder: skew | 9912249 | 3,640 | 0.972 | 0.045 | 1.009 | 0.024 | 2.3 GB, 9 min | pass |
 | `feed_wt` | feeder: weight path | not run |  |  |  |  |  |  | not run in the time available |
-| `feed_tpose` | feeder: transpose buffer, reduced to 8-byte lines | not run |  |  |  |  |  |  | not run, queued |
+| `feed_tpose` | feeder: transpose buffer, reduced to 8-byte lines | 531733d | 11,253 | 0.373 | 0.042 | 0.759 | 0.038 | 6.8 GB, 21 min | pass |
 | `feed_wtcol` | feeder: column buffer for transposed B | not run |  |  |  |  |  |  | not run in the time available |
 | `spad` | scratchpad, whole, 32 `fakeram7_256x256` | not run |  |  |  |  |  |  | not run in the time available: 52,722 cells, an hour or more without other large jobs on the machine |
 | `pe` | one PE of the array | 94ee7ef | 2,941 | 0.245 | 0.015 | 0.970 | 0.006 | 3.3 GB, 34 min | pass (earlier SDC) |
@@ -294,17 +294,17 @@ minimum input delay was 0, and have not been laid out again since.
 | `colred_col_large` | one of 64 reduction columns, large build | not run |  |  |  |  |  |  | not run in the time available |
 | `acc_slice` | one of 8 accumulator slices, 8 `fakeregfile_128x64` | b3d0ead | 10,359 | 0.572 | 0.069 | 1.078 | 0.012 | 4.6 GB, 40 min | pass (earlier SDC) |
 | `acc_slice_large` | one of 32 accumulator slices, large build | not run |  |  |  |  |  |  | not run in the time available |
-| `vpu_intake` | post-processor: drain intake | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_intake` | post-processor: drain intake | 9912249 | 1,655 | 0.834 | 0.085 | 0.996 | 0.051 | 1.9 GB, 4 min | pass |
 | `vpu_vec` | post-processor: channel vectors | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_src` | post-processor: source lines, reduced to line queues of 2 lines | not run |  |  |  |  |  |  | not run, queued |
-| `vpu_rd` | post-processor: scratchpad reads | not run |  |  |  |  |  |  | not run in the time available |
-| `vpu_issue` | post-processor: issue | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_rd` | post-processor: scratchpad reads | 9912249 | 477 | 0.854 | 0.060 | 0.962 | 0.028 | 1.0 GB, 2 min | pass |
+| `vpu_issue` | post-processor: issue | 2091219 | 6,346 | 0.441 | 0.079 | 0.758 | 0.034 | 4.3 GB, 13 min | pass |
 | `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_lane_out` | post-processor: one of four output lanes | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_reduce` | post-processor: row reduction | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_out` | post-processor: output packing | not run |  |  |  |  |  |  | not run in the time available |
 | `sfu_reduce` | special-function lane: argument reduction | not run |  |  |  |  |  |  | not run in the time available |
-| `sfu_operands` | special-function lane: operand set-up | not run |  |  |  |  |  |  | not run in the time available |
+| `sfu_operands` | special-function lane: operand set-up | 63c356d | 4,752 | 0.490 | 0.044 | 1.084 | 0.048 | 3.7 GB, 11 min | pass |
 | `cordic_stage` | special-function lane: one of 73 CORDIC stages | 9af71e2 | 3,691 | 0.272 | 0.021 | 0.956 | 0.001 | not recorded, 46 min | pass (earlier SDC) |
 | `sfu_round` | special-function lane: rounding | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd` | command processor outside its rows, with the three engine queues | not run |  |  |  |  |  |  | queued |
@@ -317,7 +317,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `acc` | accumulator outside its 8 slices | not run |  |  |  |  |  |  | queued |
 | `vpu` | post-processor outside its rows and special-function lanes | not run |  |  |  |  |  |  | queued |
 | `vpu_lanes_out` | post-processor: output lanes outside the four lanes and the reduction | not run |  |  |  |  |  |  | queued |
-| `reset_sync` | reset synchronizer, whole | not run |  |  |  |  |  |  | queued |
+| `reset_sync` | reset synchronizer, whole | ffc3213 | 12 | 1.376 | 0.074 | 1.476 | 0.034 | 0.9 GB, 1 min | pass |
 
 `doc/known_issues.rst` (Layout) lists every row that does not pass or
 was not run, with its reason.
