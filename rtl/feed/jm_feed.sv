@@ -458,8 +458,10 @@ module jm_feed
   assign pick_valid = (pick_ptr_q != wr_ptr_q);
   assign pick_skip = pick_valid && !pick_entry.pass.a_scaled && !cmd_eng_abort;
 
+  // the pick pointer moves on the walk's pass_done, so the next pass is presented in time
   jm_feed_pick #(
-      .BUILD(BUILD)
+      .BUILD     (BUILD),
+      .WALK_AHEAD(1'b1)
   ) u_scale_pick (
       .clk(clk),
       .rst_n(rst_n),
