@@ -44,8 +44,8 @@ module jm_feed_pick
     logic                  last;
   } group_t;
 
-  logic   [       DIM_W-1:0]      walk_item_q;
-  addr_t                          walk_ofs_q;
+  logic   [       DIM_W-1:0]      item_q;
+  addr_t                          ofs_q;
   logic                           group_valid_q;
   group_t                         group_q;
   logic                           cur_valid_q;
@@ -81,10 +81,10 @@ module jm_feed_pick
   // presented in the next cycle, so its first group is walked while the last one waits for
   // its line. Without it the pass ends with its last group picked, and the walk counter rests
   // at the item count until then, because the pass fields may stay on the same pass.
-  assign walk_addr = pass_scale_addr + walk_ofs_q;
+  assign walk_addr = pass_scale_addr + ofs_q;
   assign walk_end_addr = walk_addr + addr_t'(pass_scale_count) - 1'b1;
-  assign walk_active = (walk_item_q != pass_scale_items);
-  assign walk_last = (DIM_W'(walk_item_q + 1'b1) == pass_scale_items);
+  assign walk_active = (item_q != pass_scale_items);
+  assign walk_last = (DIM_W'(item_q + 1'b1) == pass_scale_items);
   assign walk_step = walk_active && (!group_valid_q || fire) && !flush;
   assign pass_done = WALK_AHEAD ? (walk_step && walk_last) : pass_end;
 
@@ -143,17 +143,17 @@ module jm_feed_pick
   // walk state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_item_q <= '0;
-      walk_ofs_q  <= '0;
+      item_q <= '0;
+      ofs_q  <= '0;
     end else if (flush) begin
-      walk_item_q <= '0;
-      walk_ofs_q  <= '0;
+      item_q <= '0;
+      ofs_q  <= '0;
     end else if (WALK_AHEAD ? (walk_step && walk_last) : pass_end) begin
-      walk_item_q <= '0;
-      walk_ofs_q  <= '0;
+      item_q <= '0;
+      ofs_q  <= '0;
     end else if (walk_step) begin
-      walk_item_q <= walk_item_q + 1'b1;
-      walk_ofs_q  <= walk_ofs_q + addr_t'(pass_scale_stride);
+      item_q <= item_q + 1'b1;
+      ofs_q  <= ofs_q + addr_t'(pass_scale_stride);
     end
   end
 
