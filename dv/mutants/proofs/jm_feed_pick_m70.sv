@@ -95,6 +95,8 @@ module jm_feed_pick_m70
     // every register agrees except prev_valid_q, which may differ only while cur_valid_q is low
     assert (u_gold.item_q == u_gate.item_q);
     assert (u_gold.ofs_q == u_gate.ofs_q);
+    assert (u_gold.group_valid_q == u_gate.group_valid_q);
+    assert (u_gold.group_q == u_gate.group_q);
     assert (u_gold.stale_q == u_gate.stale_q);
     assert (u_gold.cur_valid_q == u_gate.cur_valid_q);
     assert (u_gold.cur_line_q == u_gate.cur_line_q);
