@@ -74,7 +74,7 @@ The activation walker reads rows m < rows of A at ``a_addr + m * a_stride``. The
 
 Transposed operands are read by stored row. With a_trans the activation walker reads the pass in blocks of one line of each stored row: block j reads the line at ``a_addr + k * a_stride + j * L`` (L is the line size) for every k < k_valid, with the address taken down to its line. With b_trans the weight walker reads stored rows n < n_valid at ``b_addr + n * b_stride``, one line each, and reads the B scale groups after them. Lines of transposed passes are marked in their metadata, so the buffers take them and the launcher and the writer never do.
 
-A scale group is the one to four bytes of a row (A) or column (B) for the blocks of the pass that start below K. Group i of a pass starts at ``scale_addr + i * scale_stride``, where scale_stride is ceil(K/32). A group that crosses a line boundary reads both lines. A line already read for the previous group is not read again, so several rows can share one line read. Within a tile this holds across passes too, and the first pass of a tile always reads its first line again, because a load may have rewritten the scales since the previous tile. The picker (``jm_feed_pick``) holds the last two lines, walks the same addresses and takes a new line from the landing buffer only when a group needs one. It returns one group per cycle, and bytes of blocks that start at or past K are returned as 0x7F without being read. Scale layout does not depend on a_trans or b_trans.
+A scale group is the one to four bytes of a row (A) or column (B) for the blocks of the pass that start below K. Group i of a pass starts at ``scale_addr + i * scale_stride``, where scale_stride is ceil(K/32). A group that crosses a line boundary reads both lines. A line already read for the previous group is not read again, so several rows can share one line read. Within a tile this holds across passes too, and the first pass of a tile always reads its first line again, because a load may have rewritten the scales since the previous tile. The picker (``jm_feed_pick``) holds the last two lines, walks the same addresses and takes a new line from the landing buffer only when a group needs one. It returns one group per cycle, and bytes of blocks that start at or past K are returned as 0x7F without being read. Scale layout does not depend on a_trans or b_trans. The picker works in two registered stages. The first computes a group's address, lines and count from the pass fields and holds them in a group register, and the second compares the lines, selects the bytes and returns the group, so no pass field reaches an output in the same cycle. The A scale picker releases its pass when the last group has been computed (``WALK_AHEAD = 1``), so the next pass's first group is computed while the last group of the pass before waits. The B scale picker inside the weight writer keeps its pass on its inputs until the last group is returned (``WALK_AHEAD = 0``), which puts its first group of each pass one cycle after the pass is offered.
 
 The A scale picker has its own pointer into the pass queue and runs ahead of the launcher through a four-entry group queue. A first group that crosses a line boundary takes two cycles in the picker, and the queue hides that cycle at every pass boundary.
 
