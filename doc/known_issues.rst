@@ -232,6 +232,17 @@ Limits of what is built
      - One radix-2 iteration per stage (43 hyperbolic, 30 linear) with a
        uniform datapath. The radix-4 redundant form would halve the
        stage count and is not built.
+   * - At most eight commands are issued and not yet retired, so only
+       seven younger commands can run beside a long command at the head
+       of the ring. ``dma_load_beside_matmul`` loses about 10,300 cycles
+       to it on the large build (Failing tests).
+     - Commands retire in ring order, and the retirement queue has one
+       entry per command id (RETIRE_DEPTH 8, CMD_ID_W 3).
+   * - A DMA load on the large build loses every cycle in which another
+       port is granted the bank of its next line, 0.82 to 0.83 lines per
+       cycle beside a matmul (Failing tests).
+     - The DMA presents its lines one at a time in order and receives one
+       line per cycle there, so a refused cycle is never made up.
 
 Failing tests
 -------------
@@ -256,16 +267,57 @@ passes since the drain reuses vector lines only within one matmul
      - Expected and actual
    * - ``dma_load_beside_matmul`` (large build, seed 2352)
      - A matmul from the scratchpad and a stream of 64 KiB loads into
-       other banks, submitted together, at read latency 0 and 200. Alone
-       the matmul takes 18,796 busy cycles and 18 loads take 18,465
+       other scratchpad regions, submitted together, at read latency 0
+       and 200. Every region spans all 16 banks through the bank hash.
+       Alone the matmul takes 18,796 busy cycles and 18 loads take 18,465
        (latency 0).
      - The test's own pass figure is 0.95 of the longer one's rate alone
        (19,785 cycles). Together they took 30,084 cycles (0.625 of the
        longer one's rate, 0.613 load beats per cycle), and 31,908 against
        21,149 at latency 200. The specification gives no figure for loads
-       beside a matmul. The feeder is served ahead of the DMA in every
-       bank, and the large build's feeder reads more banks per cycle, so
-       the DMA waits. The small build passes the same test.
+       beside a matmul. The small build passes the same test.
+
+       The cause was measured at latency 0 in one run of ``make
+       top-large-dma_load_beside_matmul`` at commit 49d8495, with
+       monitors bound into ``jm_spad`` and ``jm_cmd_retire`` that are
+       not part of the project. The run gave the same 30,084 cycles.
+
+       Most of the time is lost in the command processor. Every issued
+       command holds an entry of the retirement queue (RETIRE_DEPTH, 8
+       entries) until it retires in ring order, and the matmul, the
+       oldest command, retires only after its last C line. The queue held
+       the matmul and 7 loads from cycle 43,878 until the matmul retired
+       at cycle 62,654. The 7 loads were written by about cycle 52,400,
+       the DMA then had no command for about 10,300 cycles, and the other
+       11 loads ran after the matmul at one line per cycle (18,796 +
+       11 x 1,024 = 30,060 cycles). The small build needs only 4 loads
+       of 64 KiB beside its matmul, so they fit in the queue.
+
+       The scratchpad costs the rest. In three windows of 2,048 cycles
+       with both running, the DMA write port was refused in 342, 369 and
+       346 cycles (0.82 to 0.83 lines per cycle). Every refusal was in a
+       cycle in which another port was granted the DMA's own bank:
+       feeder activations 319 to 341 times, feeder weights 11 to 17 and
+       post-processor writes 0 to 15. No refusal fell in a merge cycle or
+       in a bank that granted nothing, and almost all lasted one cycle.
+       The arbiters therefore follow the specification's rule (feeder
+       first in each bank) and never hold the DMA off a bank that the
+       feeder does not read in that cycle. The large DMA writes one line
+       per 64-byte beat, so every refused cycle is lost. The small DMA
+       writes a line every second beat (32-byte lines, 16-byte bus) and
+       absorbs the waits.
+
+       Passing needs two changes, and neither changes the specification.
+       The retirement queue must hold more commands than overlap a long
+       matmul (CMD_ID_W above 3, in the command processor, the job ids
+       and the scoreboard). The DMA write side must keep one line per
+       cycle through single-cycle bank conflicts, for example by offering
+       a younger buffered line of another bank when its head line is
+       refused. With the deeper queue alone the loads would still take
+       about 21,300 cycles (16,400 cycles beside the feeder at 0.825
+       lines per cycle, the rest at 1.0), an estimate that was not run.
+       A change of the rule itself, with DMA writes ahead of feeder
+       activations, would move the lost cycles to the matmul.
 
 Specification points decided by the model
 -----------------------------------------
