@@ -277,10 +277,11 @@ passes since the drain reuses vector lines only within one matmul
        21,149 at latency 200. The specification gives no figure for loads
        beside a matmul. The small build passes the same test.
 
-       The cause was measured at latency 0 in one run of ``make
+       The cause was measured in one run of ``make
        top-large-dma_load_beside_matmul`` at commit 49d8495, with
        monitors bound into ``jm_spad`` and ``jm_cmd_retire`` that are
-       not part of the project. The run gave the same 30,084 cycles.
+       not part of the project. The run gave the same 30,084 and 31,908
+       cycles. The figures below are of latency 0.
 
        Most of the time is lost in the command processor. Every issued
        command holds an entry of the retirement queue (RETIRE_DEPTH, 8
@@ -290,8 +291,11 @@ passes since the drain reuses vector lines only within one matmul
        at cycle 62,654. The 7 loads were written by about cycle 52,400,
        the DMA then had no command for about 10,300 cycles, and the other
        11 loads ran after the matmul at one line per cycle (18,796 +
-       11 x 1,024 = 30,060 cycles). The small build needs only 4 loads
-       of 64 KiB beside its matmul, so they fit in the queue.
+       11 x 1,024 = 30,060 cycles). At latency 200 the queue was full
+       likewise from cycle 124,233 until the matmul retired at cycle
+       143,209, and 12 of the 19 loads ran after it. The small build
+       needs only 4 loads of 64 KiB beside its matmul, so they fit in
+       the queue.
 
        The scratchpad costs the rest. In three windows of 2,048 cycles
        with both running, the DMA write port was refused in 342, 369 and
