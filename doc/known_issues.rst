@@ -305,11 +305,11 @@ passes since the drain reuses vector lines only within one matmul
        post-processor writes 0 to 15. No refusal fell in a merge cycle or
        in a bank that granted nothing, and almost all lasted one cycle.
        The arbiters therefore follow the specification's rule (feeder
-       first in each bank) and never hold the DMA off a bank that the
-       feeder does not read in that cycle. The large DMA writes one line
-       per 64-byte beat, so every refused cycle is lost. The small DMA
-       writes a line every second beat (32-byte lines, 16-byte bus) and
-       absorbs the waits.
+       first in each bank, the others in turn) and never hold the DMA
+       off a bank that no other port takes in that cycle. The large
+       build's DMA writes one line per 64-byte beat, so every refused
+       cycle is lost. The small build's DMA writes a line every second
+       beat (32-byte lines, 16-byte bus) and absorbs the waits.
 
        Passing needs two changes, and neither changes the specification.
        The retirement queue must hold more commands than overlap a long
