@@ -1230,6 +1230,21 @@ the wall time on a small machine, because every target but the last
 few top-level tests runs side by side. A run within an hour on 2 cores
 needs about 100 CPU minutes or less.
 
+``.ci/run`` on a fresh clone of commit 687d2ef, with an empty HOME, on
+all 8 cores while one layout ran beside it with 8 threads, passed in
+1,012 s with 90.4 CPU minutes (5,118 s user and 307 s system). It ran
+143 small-build top-level tests (all passed, none known to fail), every
+unit testbench, the 81 mutant rows (72 killed, 9 known survivors), the
+formal tasks, both lints and the elaboration of both builds, and the
+coverage report (3,223 of 3,263 lines, 1,880 of 1,918 branches, 151 of
+151 cover points). The targets took, in wall and CPU seconds: lint 187
+and 68, formal 334 and 144, elab 521 and 330, mutants 644 and 2,164,
+test 1,000 and 2,702, coverage 5 and 5. The run of commit 91da83f just
+before it took 1,052 s and 91.9 CPU minutes and failed only in the
+coverage report, because an exclusion named a line of ``jm_dma_pkg.sv``
+that a new function had moved (fixed in 687d2ef). The 2-core run below
+has not been repeated since these commits.
+
 ``.ci/run`` on a fresh clone of commit 91635e4, with an empty HOME,
 restricted to 2 cores (``taskset -c 0,1 ./.ci/run``, so ``nproc`` gave
 2) while other work ran on the other six cores of the flow machine,

@@ -202,8 +202,8 @@ packages.
 | Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 20 of the 22 unit and block netlists passed the X check (netlists of commit 36187e2 for the feeder and of unchanged RTL for the rest, `make gates-x`). The Icarus compile of the PE array was stopped by the 45-minute time-out at 5.8 GB, and the post-processor with its lanes, put at about 13 GB, was not run with more than 5 GB. `gemm_s8_s8` passed on the RTL top with every unit but the PE array as netlists, the lanes as RTL, in four builds (`make gates-mixed`). The top netlist of commit 36187e2 (2,633,193 cells) does not build in Verilator within 20 GB (killed at 20.4 GB, `make gates-top`), and the largest one that fits, the top netlist with the PE array and the lanes as RTL (1,099,881 cells, 11.4 GB), passed `gemm_s8_s8` in 50,085 cycles (`make gates-part`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,205 of 3,243) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 91635e4 | `make coverage` in `.ci/run` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the top-level tests of the large build | 90% of each | 98.5% of lines (3,186 of 3,234) and 96.9% of branches (1,793 of 1,850), 151 of 151 cover points hit, commit 36187e2, by unit below. `mm_dr7_u8_mem` is left out (`doc/known_issues.rst`, Verification) | `make coverage-large`, outside CI |
-| Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending, in the `.ci/run` of commit 91635e4 (40.7 CPU minutes for the rows) | `make mutants` |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, and at most 100 CPU minutes so that 2 cores finish within an hour | 2 cores: passed in 3,340 s (55.7 minutes) with 110.4 CPU minutes (6,223 s user, 402 s system) at commit 91635e4, run as `taskset -c 0,1 ./.ci/run` beside other work on the remaining six cores. The CPU figure misses the 100 minutes by 10.4. 8 cores: passed in 1,125 s (18.8 minutes) with 138.8 CPU minutes at commit 5796765, which changes only test helpers and make recipes against 91635e4. Per target and what takes the time: `doc/known_issues.rst`, CI time. The build and mutant changes of commits 6c158dd to 1a07dd9 have been measured per target only (`make test` with `JOBS=3` on the shared machine took 2,612 CPU seconds at 1a07dd9 against 3,102 at 9912249), not yet in `.ci/run`. | `.ci/run` |
+| Mutants of `dv/mutants/table.csv`, small build | every survivor given a new test or proved equivalent, at most two waived | 81 rows, 72 killed and 9 proved equivalent, none waived or pending, in the `.ci/run` of commit 687d2ef (33.8 CPU minutes with the clean builds of each target) | `make mutants` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, and at most 100 CPU minutes so that 2 cores finish within an hour | 8 cores: passed in 1,012 s (16.9 minutes) with 90.4 CPU minutes (5,118 s user, 307 s system) at commit 687d2ef, beside a layout with 8 threads on the same machine. 2 cores: last run at commit 91635e4, passed in 3,340 s (55.7 minutes) with 110.4 CPU minutes, before the build and mutant changes of commits 6c158dd to 1a07dd9. The 2-core run has not been repeated, so the 100-minute figure is met on 8 cores and not measured on 2. Per target: `doc/known_issues.rst`, CI time | `.ci/run` |
 
 Coverage of the large build by unit, from `make coverage-large` on commit
 36187e2 (lines and branches of `rtl/`, cover points of `dv/sva`):
@@ -255,8 +255,12 @@ row and the logic that is in no row. The target runs outside CI.
 
 Slack is in ns, and cells include the buffers added by the flow. The
 figures of each row were measured by `make pnr-<row>` on the commit
-given. Rows laid out before commit f1e416d used the earlier SDC, whose
-minimum input delay was 0, and have not been laid out again since.
+given, on a machine shared with other jobs, with 4 threads before commit
+9912249 and 6 or 8 from it. Rows laid out before commit f1e416d used the
+earlier SDC, whose minimum input delay was 0, and have not been laid out
+again since. `make pnr-report` reads the reports of one build folder,
+and the reports of `regs`, `axi_mst` and `cmd_ranges` are in none that
+is kept, so their rows give the figures of their own runs.
 
 | Row | What it is | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Peak memory, wall time | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -272,7 +276,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_wr_pack` | DMA: write data packing | e88ea57 | 7,275 | 0.445 | 0.071 | 0.768 | 0.034 | 3.5 GB, 32 min | pass |
 | `dma_wr_buf` | DMA: write burst buffer, reduced to 2 of its 32 beats per burst | not run |  |  |  |  |  |  | not run, queued |
-| `cmd_fetch` | command processor: fetch | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_fetch` | command processor: fetch | ffc3213 | 29,958 | 0.306 | 0.060 | 0.893 | 0.036 | 10.3 GB, 43 min | pass |
 | `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_control` | command processor: control | e24e178 | 9,875 | 0.406 | 0.078 | 0.754 | 0.033 | 3.7 GB, 19 min | pass |
 | `cmd_write` | command processor: record writes | c41bc5c | 4,963 | 0.549 | 0.069 | 0.960 | 0.049 | 2.6 GB, 13 min | pass |
@@ -281,7 +285,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `cmd_queue` | command processor: DMA queue (one of three engine queues) | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_walk` | feeder: one of three walkers | 9912249 | 2,197 | 0.143 | 0.084 | 0.629 | 0.037 | 2.2 GB, 7 min | pass |
 | `feed_reader` | feeder: one of three readers | not run |  |  |  |  |  |  | not run in the time available |
-| `feed_pick` | feeder: scale picker | 2091219 | 5,853 | -0.139 | 0.052 | 0.481 | 0.037 | 3.3 GB, 20 min | fail, first attempt: setup at WC misses by 0.139 ns on a combinational path from the input `pass_scale_addr` to the output `out_scale` (1.18 ns of logic against the 1.04 ns that the port budget leaves), after the flow's own repair. The second attempt, a shorter path in the RTL, was not laid out in the time available |
+| `feed_pick` | feeder: scale picker | 91da83f | 5,669 | 0.271 | 0.093 | 0.817 | 0.041 | 3.8 GB, 13 min | pass, second attempt. The first (2091219, 5,853 cells) missed setup at WC by 0.139 ns on a combinational path from the input `pass_scale_addr` to the output `out_scale`, and the picker now computes each group in a register of its own |
 | `feed_launch` | feeder: launcher | 9912249 | 2,627 | 0.609 | 0.058 | 0.842 | 0.026 | 2.2 GB, 8 min | pass |
 | `feed_skew` | feeder: skew | 9912249 | 3,640 | 0.972 | 0.045 | 1.009 | 0.024 | 2.3 GB, 9 min | pass |
 | `feed_wt` | feeder: weight path | not run |  |  |  |  |  |  | not run in the time available |
@@ -298,7 +302,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `vpu_vec` | post-processor: channel vectors | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_src` | post-processor: source lines, reduced to line queues of 2 lines | not run |  |  |  |  |  |  | not run, queued |
 | `vpu_rd` | post-processor: scratchpad reads | 9912249 | 477 | 0.854 | 0.060 | 0.962 | 0.028 | 1.0 GB, 2 min | pass |
-| `vpu_issue` | post-processor: issue | 2091219 | 6,346 | 0.441 | 0.079 | 0.758 | 0.034 | 4.3 GB, 13 min | pass |
+| `vpu_issue` | post-processor: issue | 2091219 | 6,346 | 0.441 | 0.079 | 0.758 | 0.034 | 4.3 GB, 13 min | pass, second attempt, at 25% utilization. The first stopped at pin placement, because 2,034 pins need a die edge of 196 um and 40% gave 162 um |
 | `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_lane_out` | post-processor: one of four output lanes | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_reduce` | post-processor: row reduction | not run |  |  |  |  |  |  | not run in the time available |
@@ -317,7 +321,7 @@ minimum input delay was 0, and have not been laid out again since.
 | `acc` | accumulator outside its 8 slices | not run |  |  |  |  |  |  | queued |
 | `vpu` | post-processor outside its rows and special-function lanes | not run |  |  |  |  |  |  | queued |
 | `vpu_lanes_out` | post-processor: output lanes outside the four lanes and the reduction | not run |  |  |  |  |  |  | queued |
-| `reset_sync` | reset synchronizer, whole | ffc3213 | 12 | 1.376 | 0.074 | 1.476 | 0.034 | 0.9 GB, 1 min | pass |
+| `reset_sync` | reset synchronizer, whole | ffc3213 | 12 | 1.376 | 0.074 | 1.476 | 0.034 | 0.9 GB, 1 min | pass, second attempt, at 2% utilization. At 40% the die of its two flops was 3.5 um wide and detailed placement found no legal site |
 
 `doc/known_issues.rst` (Layout) lists every row that does not pass or
 was not run, with its reason.
