@@ -265,24 +265,24 @@ is kept, so their rows give the figures of their own runs.
 | Row | What it is | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Peak memory, wall time | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `regs` | registers, whole | 0d4ca56 | 5,695 | 0.868 | 0.062 | 1.257 | 0.035 | 3.9 GB, 29 min | pass |
-| `sb` | scoreboard, whole (26 entries, 7 release ports) | 2dadc00 |  |  |  |  |  | 5.9 GB, 34 min | no result, the detailed router was stopped by the out-of-memory killer in both attempts, and the third attempt, which runs only without other large jobs on the machine, did not get that turn in the time available |
+| `sb` | scoreboard, whole (26 entries, 7 release ports) | 2dadc00 |  |  |  |  |  | 5.9 GB, 34 min | no result, the detailed router was stopped by the out-of-memory killer in both attempts while other jobs shared the machine, and the third attempt was not reached in the time available |
 | `axi_mst` | AXI master, whole, small build | fdf587b | 5,389 | 0.798 | 0.051 | 0.931 | 0.049 | 2.7 GB, 28 min | pass |
-| `axi_mst_large` | AXI master, whole, large build | da4cbf4 | 12,936 before layout |  |  |  |  | 0.3 GB, 11 min | fail, the flow stopped at pin placement: 3,702 pins do not fit around the die of 40% utilization. The second attempt, at 20% (`syn/pnr.mk`), was not run in the time available |
+| `axi_mst_large` | AXI master, whole, large build | da4cbf4 | 12,936 before layout |  |  |  |  | 0.3 GB, 11 min | fail, the flow stopped at pin placement: 3,702 pins do not fit around the die of 40% utilization. The second attempt, at 20% (`syn/pnr.mk`), was not reached in the time available |
 | `seq` | sequencer, whole, small build | not run |  |  |  |  |  |  | not run in the time available: 35,611 cells, more than an hour of flow on the shared machine |
 | `seq_large` | sequencer, whole, large build | not run |  |  |  |  |  |  | not run in the time available: 34,150 cells, more than an hour of flow on the shared machine |
-| `dma_intake` | DMA: descriptor intake (one of two) | f813bef | 13,074 before layout |  |  |  |  | 4.6 GB, 28 min | no result, the out-of-memory killer stopped the detailed router while other jobs filled the machine, and the second attempt did not get a turn without other large jobs in the time available |
+| `dma_intake` | DMA: descriptor intake (one of two) | f813bef | 13,074 before layout |  |  |  |  | 4.6 GB, 28 min | no result, the out-of-memory killer stopped the detailed router while other jobs filled the machine, and the second attempt was not reached in the time available |
 | `dma_agen_rd` | DMA: read address generator | f813bef | 5,117 | 0.460 | 0.067 | 0.785 | 0.037 | 2.9 GB, 18 min | pass |
 | `dma_agen_wr` | DMA: write address generator | 4ae8796 | 4,936 | 0.413 | 0.066 | 0.830 | 0.037 | 2.5 GB, 15 min | pass |
 | `dma_rd_pack` | DMA: read data packing | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_wr_pack` | DMA: write data packing | e88ea57 | 7,275 | 0.445 | 0.071 | 0.768 | 0.034 | 3.5 GB, 32 min | pass |
-| `dma_wr_buf` | DMA: write burst buffer, reduced to 2 of its 32 beats per burst | not run |  |  |  |  |  |  | not run, queued |
+| `dma_wr_buf` | DMA: write burst buffer, reduced to 2 of its 32 beats per burst | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_fetch` | command processor: fetch | ffc3213 | 29,958 | 0.306 | 0.060 | 0.893 | 0.036 | 10.3 GB, 43 min | pass |
 | `cmd_decode` | command processor: decode | not run |  |  |  |  |  |  | not run in the time available |
 | `cmd_control` | command processor: control | e24e178 | 9,875 | 0.406 | 0.078 | 0.754 | 0.033 | 3.7 GB, 19 min | pass |
 | `cmd_write` | command processor: record writes | c41bc5c | 4,963 | 0.549 | 0.069 | 0.960 | 0.049 | 2.6 GB, 13 min | pass |
 | `cmd_retire` | command processor: retirement | 786f765 | 6,562 | 0.570 | 0.082 | 0.827 | 0.038 | 3.4 GB, 22 min | pass |
 | `cmd_ranges` | command processor: range checks | 424e0f4 | 1,836 | 0.668 | 0.072 | 0.990 | 0.051 | 1.9 GB, 16 min | pass |
-| `cmd_queue` | command processor: DMA queue (one of three engine queues) | not run |  |  |  |  |  |  | not run in the time available |
+| `cmd_queue` | command processor: DMA queue (one of three engine queues) | 91da83f | 5,739 | 0.877 | 0.069 | 1.004 | 0.051 | 4.4 GB, 12 min | pass |
 | `feed_walk` | feeder: one of three walkers | 9912249 | 2,197 | 0.143 | 0.084 | 0.629 | 0.037 | 2.2 GB, 7 min | pass |
 | `feed_reader` | feeder: one of three readers | not run |  |  |  |  |  |  | not run in the time available |
 | `feed_pick` | feeder: scale picker | 91da83f | 5,669 | 0.271 | 0.093 | 0.817 | 0.041 | 3.8 GB, 13 min | pass, second attempt. The first (2091219, 5,853 cells) missed setup at WC by 0.139 ns on a combinational path from the input `pass_scale_addr` to the output `out_scale`, and the picker now computes each group in a register of its own |
@@ -300,7 +300,7 @@ is kept, so their rows give the figures of their own runs.
 | `acc_slice_large` | one of 32 accumulator slices, large build | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_intake` | post-processor: drain intake | 9912249 | 1,655 | 0.834 | 0.085 | 0.996 | 0.051 | 1.9 GB, 4 min | pass |
 | `vpu_vec` | post-processor: channel vectors | not run |  |  |  |  |  |  | not run in the time available |
-| `vpu_src` | post-processor: source lines, reduced to line queues of 2 lines | not run |  |  |  |  |  |  | not run, queued |
+| `vpu_src` | post-processor: source lines, reduced to line queues of 2 lines | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_rd` | post-processor: scratchpad reads | 9912249 | 477 | 0.854 | 0.060 | 0.962 | 0.028 | 1.0 GB, 2 min | pass |
 | `vpu_issue` | post-processor: issue | 2091219 | 6,346 | 0.441 | 0.079 | 0.758 | 0.034 | 4.3 GB, 13 min | pass, second attempt, at 25% utilization. The first stopped at pin placement, because 2,034 pins need a die edge of 196 um and 40% gave 162 um |
 | `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run in the time available |
@@ -311,16 +311,16 @@ is kept, so their rows give the figures of their own runs.
 | `sfu_operands` | special-function lane: operand set-up | 63c356d | 4,752 | 0.490 | 0.044 | 1.084 | 0.048 | 3.7 GB, 11 min | pass |
 | `cordic_stage` | special-function lane: one of 73 CORDIC stages | 9af71e2 | 3,691 | 0.272 | 0.021 | 0.956 | 0.001 | not recorded, 46 min | pass (earlier SDC) |
 | `sfu_round` | special-function lane: rounding | not run |  |  |  |  |  |  | not run in the time available |
-| `cmd` | command processor outside its rows, with the three engine queues | not run |  |  |  |  |  |  | queued |
-| `dma` | DMA outside its two engines | not run |  |  |  |  |  |  | queued |
-| `dma_rd` | DMA read engine outside its intake, address generator and packing | not run |  |  |  |  |  |  | queued |
-| `dma_wr` | DMA write engine outside its intake, address generator, packing and burst buffer | not run |  |  |  |  |  |  | queued |
-| `feed` | feeder outside its rows | not run |  |  |  |  |  |  | queued |
-| `pe_array` | PE array outside its 16 columns | not run |  |  |  |  |  |  | queued |
-| `colred` | column reduction outside its 16 columns | not run |  |  |  |  |  |  | queued |
-| `acc` | accumulator outside its 8 slices | not run |  |  |  |  |  |  | queued |
-| `vpu` | post-processor outside its rows and special-function lanes | not run |  |  |  |  |  |  | queued |
-| `vpu_lanes_out` | post-processor: output lanes outside the four lanes and the reduction | not run |  |  |  |  |  |  | queued |
+| `cmd` | command processor outside its rows, with the three engine queues | not run |  |  |  |  |  |  | not run in the time available |
+| `dma` | DMA outside its two engines | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_rd` | DMA read engine outside its intake, address generator and packing | not run |  |  |  |  |  |  | not run in the time available |
+| `dma_wr` | DMA write engine outside its intake, address generator, packing and burst buffer | not run |  |  |  |  |  |  | not run in the time available |
+| `feed` | feeder outside its rows | not run |  |  |  |  |  |  | not run in the time available |
+| `pe_array` | PE array outside its 16 columns | not run |  |  |  |  |  |  | not run in the time available |
+| `colred` | column reduction outside its 16 columns | not run |  |  |  |  |  |  | not run in the time available |
+| `acc` | accumulator outside its 8 slices | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu` | post-processor outside its rows and special-function lanes | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_lanes_out` | post-processor: output lanes outside the four lanes and the reduction | 687d2ef | 1,748 | 0.795 | 0.060 | 0.908 | 0.025 | 2.5 GB, 6 min | pass |
 | `reset_sync` | reset synchronizer, whole | ffc3213 | 12 | 1.376 | 0.074 | 1.476 | 0.034 | 0.9 GB, 1 min | pass, second attempt, at 2% utilization. At 40% the die of its two flops was 3.5 um wide and detailed placement found no legal site |
 
 `doc/known_issues.rst` (Layout) lists every row that does not pass or
