@@ -177,10 +177,8 @@ The state of every test is in ``dv/tests/README.rst`` and
        Every block and unit has a figure of its own (3c2caa6, or 89bdeb4
        and 36187e2 for the units changed since), read by those tops
        (``doc/known_issues.rst``, Timing).
-       ``make pnr`` passes at both corners for nine rows on the SDC with
-       stated port delays (registers, AXI master, the command
-       processor's ranges, control, record writes and retirement, the
-       DMA's two address generators and write packing) and four on the
+       ``make pnr`` passes at both corners for 24 of its 58 rows
+       on the SDC with stated port delays and for four more on the
        earlier SDC (PE, small reduction column, small accumulator slice,
        CORDIC stage). The other rows have no result
        (``doc/known_issues.rst``, Layout).

@@ -619,8 +619,9 @@ time and passes a row when every net is routed, the detailed router
 leaves no violation, and no setup, hold, recovery or removal slack is
 negative at the WC or the BC corner. Not every row has a result, so
 ``make pnr`` fails. It prints a row without a report as not run, and
-a row whose flow stopped as failed. The rows below do not pass or have
-no result.
+a row whose flow stopped as failed. The rows below do not pass, have
+no result, or passed under conditions that differ from the current
+ones.
 
 .. list-table::
    :header-rows: 1
@@ -634,6 +635,15 @@ no result.
        larger minimum input delay can only remove hold buffers from paths
        that start at an input, and the maximum delays are unchanged, but
        the new figures are not known.
+   * - Rows whose module changed after its layout
+     - ``feed_launch`` was laid out at commit 9912249, before its
+       registers got explicit enables (commit d3dc86a, shown equivalent
+       by a Yosys proof run by hand), and has not been laid out again.
+       ``make pnr-report`` reads the reports of one build folder, and
+       those of ``regs``, ``axi_mst`` and ``cmd_ranges`` (commits 0d4ca56,
+       fdf587b and 424e0f4) are not in the folder of the other rows, so
+       ``make pnr-report`` prints them as not run until they are laid
+       out again.
    * - ``sb``
      - No result. Both attempts (commits e62abef and 2dadc00, ``make
        pnr-sb`` with 4 threads) passed clock tree synthesis and global
@@ -643,49 +653,63 @@ no result.
        GB, the second in its second pass at 5.9 GB with 2,916 violations
        left at 60% of the pass. The global-route report gives a worst
        setup slack of 0.217 ns and a worst hold slack of 0.023 ns with
-       estimated parasitics. The third attempt is laid out only while no
-       other large job runs on the machine. It waited for that turn twice
-       for 15 minutes (from commits 4ae8796 and 40ba42f), while other
-       large builds and simulations held the turn, and was not started in
-       the time available.
+       estimated parasitics. The third attempt was not reached, because
+       the rows are now laid out one at a time with no other large job
+       beside them, smallest rows first, and the queue did not reach it
+       in the time available.
    * - ``dma_intake``
      - No result. The first attempt (commit f813bef, ``make
        pnr-dma_intake``, 13,074 cells, 4 threads) passed global routing,
        and the out-of-memory killer stopped the detailed router at 4.6 GB
        at 70% of its first pass, with 955 violations open, while other
-       jobs held 17 to 19 GB of the machine. The second attempt waits for
-       the machine to have no other large job, like the scoreboard.
+       jobs held 17 to 19 GB of the machine. The second attempt was not
+       reached in the time available.
    * - ``axi_mst_large``
      - Fails. The first attempt (commit da4cbf4, ``make
        pnr-axi_mst_large``) stopped at pin placement with PPL-0024: the
        512-bit build has 3,702 pins, which need a die perimeter of 355
        um, and the die sized at 40% utilization for 12,936 cells has 279
-       um. ``syn/pnr.mk`` now lays this row out at 20% utilization, which
-       gives about 394 um, and that second attempt was not run in the
-       time available, because it waits for the machine to have no other
-       large job.
-   * - ``seq``, ``seq_large``, ``dma_rd_pack``, the rows of the command processor other than ``cmd_ranges``, ``cmd_control``, ``cmd_write`` and ``cmd_retire``, those of the feeder other than ``feed_tpose``, those of the post-processor other than ``vpu_src``, those of the special-function lane other than ``cordic_stage``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``
+       um. ``syn/pnr.mk`` lays this row out at 20% utilization, which
+       gives about 394 um, and that second attempt was not reached in the
+       time available.
+   * - Second attempts that passed
+     - ``vpu_issue`` stopped at pin placement at 40% utilization (2,034
+       pins against 1,620 positions) and passed at 25%. ``reset_sync``
+       failed detailed placement on a die of 3.5 um at 40% and passed at
+       2%. ``feed_pick`` missed setup at WC by 0.139 ns at commit 2091219
+       on a combinational path from ``pass_scale_addr`` to ``out_scale``
+       (1.18 ns of logic against the 1.04 ns that the port budget leaves
+       a path from an input port to an output port, after the flow's own
+       repair), and passed at commit 91da83f, where the picker computes
+       each group in a register of its own.
+   * - Port budget on both sides of a unit
+     - Every port of a row carries the budget of the interface
+       specification, so a combinational path from an input port to an
+       output port of a row has 1.04 ns. Inside the design such a path
+       usually starts and ends at flops of the neighbours, which leave it
+       more time, and ``make synth`` times it there. A row that fails only
+       on such a path fails all the same.
+   * - ``seq``, ``seq_large``, ``dma_rd_pack``, ``dma_wr_buf``, ``cmd_decode``, ``feed_reader``, ``feed_wt``, ``feed_wtcol``, ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``, ``vpu_vec``, ``vpu_src``, ``vpu_lane_in``, ``vpu_reduce``, ``vpu_out``, ``sfu_reduce``, and the cut rows ``cmd``, ``dma``, ``dma_rd``, ``dma_wr``, ``feed``, ``pe_array``, ``colred``, ``acc`` and ``vpu``
      - Not run in the time available. The rows are laid out one at a
-       time in the order of ``syn/pnr.mk``, and each small row took 15 to
-       32 minutes on the shared machine at a load average of 10 to 32.
-       Rows above about 8,000 cells or 5 GB are laid out only while no
-       other large job runs, and other large builds and simulations held
-       that turn for most of the time. The sequencer (35,611 cells),
-       ``cmd_fetch`` (31,317), ``cmd_decode`` (45,835), ``feed_wtcol``
-       (36,045), ``spad`` (52,722), ``pe_col`` (about 37,600) and
-       ``acc_slice_large`` (32,891) need an hour or more each.
-   * - ``dma_wr_buf``, ``vpu_src``, ``feed_tpose``
-     - Not run, queued. These storage arrays are past 40,000 cells and
-       are laid out at a reduced size (``syn/README.rst``, Reduced
-       sizes). A reduced row has fewer or narrower storage entries and
-       shorter muxes than the product, so the storage paths at full size
-       are timed only by ``make synth``.
+       time, with no other large job beside them, smallest first, and
+       took 1 to 43 minutes each with 6 or 8 threads on the shared
+       machine (15 rows passed from commit 9912249 on). The sequencer
+       (35,611 cells), ``cmd_decode`` (45,835), ``feed_wtcol`` (36,045),
+       ``spad`` (52,722), ``pe_col`` (about 37,600) and
+       ``acc_slice_large`` (32,891) need an hour or more each, and
+       ``cmd_fetch`` (29,958 cells) took 43 minutes at 10.3 GB.
+   * - Reduced rows (``dma_wr_buf``, ``vpu_src``, ``feed_tpose``)
+     - These storage arrays are past 40,000 cells and are laid out at a
+       reduced size (``syn/README.rst``, Reduced sizes). A reduced row has
+       fewer or narrower storage entries and shorter muxes than the
+       product, so the storage paths at full size are timed only by
+       ``make synth``. ``feed_tpose`` passed at 8-byte lines (11,253
+       cells).
    * - Logic outside the submodules of a split unit
      - In cut rows (``cmd``, ``dma``, ``dma_rd``, ``dma_wr``, ``feed``,
        ``pe_array``, ``colred``, ``acc``, ``vpu``, ``vpu_lanes_out``),
        each the parent module with the children that have rows removed.
-       These rows are queued and have not been laid out. The
-       ports of a cut carry the port budget of the interface
+       The ports of a cut carry the port budget of the interface
        specification, an assumption and not the timing of the removed
        neighbour. A cut row can hold logic that constants from the
        removed children remove in the whole unit, and its pins need a
@@ -693,17 +717,18 @@ no result.
        The large build's parents have no rows. ``cmd_decode`` stays
        whole, because its registers cut from its two combinational
        stages were 67,261 cells against 45,154 for the whole module.
-       The row of the reset synchronizer (``reset_sync``) is queued
-       too.
+       Of the cut rows, ``vpu_lanes_out`` passed (commit 687d2ef, at
+       20% utilization), and the others were not reached. The reset
+       synchronizer (``reset_sync``) passed whole.
 
 The DMA alone is 221,503 cells in ``make synth`` (small build), past
 40,000, and its engines are past it too (67,023 cells for ``jm_dma_rd``
 and 142,967 for ``jm_dma_wr`` in the flow's synthesis with the engine
-boundaries kept, RTL of commit 471e8a8), so it is laid out by file. Its rows are those of the
-small build. The large build's DMA parts, which are wider, have no
-rows. The command
-processor (106,900 cells), the feeder (282,780) and the post-processor
-outside its lanes (202,986) are laid out by file for the same reason.
+boundaries kept, RTL of commit 471e8a8), so it is laid out by file. Its
+rows are those of the small build. The large build's DMA parts, which
+are wider, have no rows. The command processor (106,900 cells), the
+feeder (282,780) and the post-processor outside its lanes (202,986) are
+laid out by file for the same reason.
 
 Verification
 ------------

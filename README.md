@@ -198,7 +198,7 @@ packages.
 | Scratchpad worst wait, any requester | bounded | 15 cycles (8 for activations), proved | `make formal-spad` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, small build | 0 ns or more | met, 0.250 ns at commit 36187e2, on the command processor's status path, blocks as timing models (`syn/README.rst`, Results) | `make synth` |
 | Worst setup slack at 2.08 ns, ASAP7 slow corner, before layout, large build | 0 ns or more | met, 0.246 ns at commit 36187e2, on the command processor's status path, blocks as timing models (`syn/README.rst`, Results) | `make synth` |
-| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. The AXI master (commit fdf587b), the registers (commit 0d4ca56), the range checks of the command processor (commit 424e0f4) three parts of the DMA (the read and write address generators and the write data packing, commits f813bef to e88ea57) and the control, record writes and retirement of the command processor (commits e24e178, c41bc5c and 786f765) pass with the port delays of the interface specification, and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard and the DMA's descriptor intake have no result, because the out-of-memory killer of the shared machine stopped their detailed routers, the large AXI master stopped at pin placement, three storage arrays at a reduced size are queued, and the other rows were not run in the time available (see Layout below). | `make pnr` |
+| Layout of every unit at 2.08 ns, ASAP7 WC and BC corners, with separate minimum and maximum port delays | every net routed, no router DRC violation, no negative setup or hold slack | not met as a whole. 24 of the 58 rows pass with the port delays of the interface specification (among them the scale picker, the post-processor's issue and the reset synchronizer at their second attempts), and the PE, reduction column, accumulator slice and CORDIC stage passed at earlier commits with the earlier SDC. The scoreboard and the DMA's descriptor intake have no result, because the out-of-memory killer stopped their detailed routers in earlier attempts, the large AXI master stopped at pin placement in its first attempt, and the other rows, among them nine of the ten cut rows and two of the three reduced rows, were not reached in the time available (see Layout below) | `make pnr` |
 | Gate-level checks of the small build | one top-level test passes on the top netlist, and every unit netlist started from X in Icarus leaves reset with every control output known | not met. 20 of the 22 unit and block netlists passed the X check (netlists of commit 36187e2 for the feeder and of unchanged RTL for the rest, `make gates-x`). The Icarus compile of the PE array was stopped by the 45-minute time-out at 5.8 GB, and the post-processor with its lanes, put at about 13 GB, was not run with more than 5 GB. `gemm_s8_s8` passed on the RTL top with every unit but the PE array as netlists, the lanes as RTL, in four builds (`make gates-mixed`). The top netlist of commit 36187e2 (2,633,193 cells) does not build in Verilator within 20 GB (killed at 20.4 GB, `make gates-top`), and the largest one that fits, the top netlist with the PE array and the lanes as RTL (1,099,881 cells, 11.4 GB), passed `gemm_s8_s8` in 50,085 cycles (`make gates-part`) | `make gates` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the small-build top-level tests | 90% of each | 98.8% of lines (3,205 of 3,243) and 98.0% of branches (1,848 of 1,886), all 151 cover points hit, commit 91635e4 | `make coverage` in `.ci/run` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the top-level tests of the large build | 90% of each | 98.5% of lines (3,186 of 3,234) and 96.9% of branches (1,793 of 1,850), 151 of 151 cover points hit, commit 36187e2, by unit below. `mm_dr7_u8_mem` is left out (`doc/known_issues.rst`, Verification) | `make coverage-large`, outside CI |
@@ -304,13 +304,13 @@ is kept, so their rows give the figures of their own runs.
 | `vpu_rd` | post-processor: scratchpad reads | 9912249 | 477 | 0.854 | 0.060 | 0.962 | 0.028 | 1.0 GB, 2 min | pass |
 | `vpu_issue` | post-processor: issue | 2091219 | 6,346 | 0.441 | 0.079 | 0.758 | 0.034 | 4.3 GB, 13 min | pass, second attempt, at 25% utilization. The first stopped at pin placement, because 2,034 pins need a die edge of 196 um and 40% gave 162 um |
 | `vpu_lane_in` | post-processor: one of four input lanes | not run |  |  |  |  |  |  | not run in the time available |
-| `vpu_lane_out` | post-processor: one of four output lanes | not run |  |  |  |  |  |  | not run in the time available |
+| `vpu_lane_out` | post-processor: one of four output lanes | 687d2ef | 7,425 | 0.324 | 0.059 | 1.001 | 0.028 | 4.5 GB, 12 min | pass |
 | `vpu_reduce` | post-processor: row reduction | not run |  |  |  |  |  |  | not run in the time available |
 | `vpu_out` | post-processor: output packing | not run |  |  |  |  |  |  | not run in the time available |
 | `sfu_reduce` | special-function lane: argument reduction | not run |  |  |  |  |  |  | not run in the time available |
 | `sfu_operands` | special-function lane: operand set-up | 63c356d | 4,752 | 0.490 | 0.044 | 1.084 | 0.048 | 3.7 GB, 11 min | pass |
 | `cordic_stage` | special-function lane: one of 73 CORDIC stages | 9af71e2 | 3,691 | 0.272 | 0.021 | 0.956 | 0.001 | not recorded, 46 min | pass (earlier SDC) |
-| `sfu_round` | special-function lane: rounding | not run |  |  |  |  |  |  | not run in the time available |
+| `sfu_round` | special-function lane: rounding | 81487e5 | 8,073 | 0.152 | 0.073 | 0.909 | 0.045 | 4.1 GB, 9 min | pass |
 | `cmd` | command processor outside its rows, with the three engine queues | not run |  |  |  |  |  |  | not run in the time available |
 | `dma` | DMA outside its two engines | not run |  |  |  |  |  |  | not run in the time available |
 | `dma_rd` | DMA read engine outside its intake, address generator and packing | not run |  |  |  |  |  |  | not run in the time available |
