@@ -391,6 +391,16 @@ Some netlists of 3c2caa6 were made from the RTL of 471e8a8, which has
 the same logic outside the accumulator slice (``syn/README.rst``,
 Results).
 
+``make synth`` has not run on the RTL changed after commit 36187e2: the
+fence loop of the command processor (``jm_cmd``, two flops and a
+command id register, read from flops), the two registered stages of the
+feeder's scale picker (``jm_feed_pick``), the explicit enables added to
+registers of the sequencer and the feeder (each shown equivalent by a
+Yosys proof run by hand), and the size parameters of ``jm_dma_wr_buf``,
+``jm_vpu_src`` and ``jm_feed_tpose`` (unchanged at their defaults). The
+tops' figures below are of 36187e2. The scale picker alone passed
+layout at commit 91da83f (Layout).
+
 .. list-table::
    :header-rows: 1
 
