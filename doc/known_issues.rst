@@ -391,7 +391,8 @@ Some netlists of 3c2caa6 were made from the RTL of 471e8a8, which has
 the same logic outside the accumulator slice (``syn/README.rst``,
 Results).
 
-``make synth`` has not run on the RTL changed after commit 36187e2: the
+``make synth`` and the netlist checks of ``make gates`` have not run on
+the RTL changed after commit 36187e2: the
 fence loop of the command processor (``jm_cmd``, two flops and a
 command id register, read from flops), the two registered stages of the
 feeder's scale picker (``jm_feed_pick``), the explicit enables added to
