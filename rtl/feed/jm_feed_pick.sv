@@ -148,7 +148,7 @@ module jm_feed_pick
     end else if (flush) begin
       item_q <= '0;
       ofs_q  <= '0;
-    end else if (WALK_AHEAD ? (walk_step && walk_last) : pass_end) begin
+    end else if (pass_done) begin
       item_q <= '0;
       ofs_q  <= '0;
     end else if (walk_step) begin
