@@ -50,9 +50,12 @@ VERILATOR_WARN := -Wall
 VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique \
 	-CFLAGS -std=c++17 --output-split 20000 $(VERILATOR_OPT_FLAGS)
 
-# The testbenches of up to about 12 MB of C++ are compiled as one file. The precompiled headers
-# and the split files cost more than that one compile (make test-pe-small took 17.5 CPU seconds
-# to build against 27.6 split, ccache off, on the RTL of commit 36187e2).
+# The PE, DMA, scratchpad and reduction testbenches (2 to 12 MB of C++) and the control and
+# post-process testbenches (15 to 37 MB) are compiled as one file, because the precompiled headers
+# and the split files cost more than that one compile. With ccache off on the RTL of commit
+# 36187e2, the small PE build took 17.5 CPU seconds against 27.6 split, the two DMA builds 11.0
+# and 12.1 against 26.5 and 30.6, and the scratchpad builds 34.6 and 58.1 against 44.8 and 72.7.
+# The special-function testbench took as long either way and stays split.
 VERILATOR_ONE_FILE := -MAKEFLAGS VM_PARALLEL_BUILDS=0
 
 # A mutant copy sets FAIL_FAST, and the seed loops of the unit tests then stop at the first
@@ -157,8 +160,9 @@ lint-slang-large lint-slang-small: lint-slang-%: tools
 	$(SLANG) -q -f $(RTL_F) -f $(MODELS_F) --top $(TOP) -G BUILD=$(build_param_$*)
 
 # The large PE column is linted on its own, and the top level sees only its ports through a
-# shell module generated from jm_pe_col_large.sv. Linting all 4,096 PEs in one run takes
-# about 14 minutes and 4.5 GB.
+# shell module generated from jm_pe_col_large.sv, which still checks the widths and connections
+# of the column's ports. Linting all 4,096 PEs in one Verilator run takes about 14 minutes and
+# 4.5 GB. slang elaborates the whole large build.
 LARGE_COLUMN := jm_pe_col_large
 LARGE_COLUMN_SV := rtl/array/$(LARGE_COLUMN).sv
 LINT_SHELL_DIR := $(BUILD_DIR)/lint/shell

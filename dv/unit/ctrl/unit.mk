@@ -8,10 +8,10 @@ CTRL_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/regs/regs.f -f rtl/cm
 	$(CTRL_TB_DIR)/jm_ctrl_tb.sv
 CTRL_DEPS := $(wildcard rtl/*.sv rtl/*/* dv/sva/* $(CTRL_TB_DIR)/*)
 
-# The testbench is compiled at -Og as one C++ file. Its build costs far more at -O1, and its
-# seeds run about five times longer at -O0 (doc/known_issues.rst, CI time). The mutant copies
-# build it split at -O1 (CTRL_OPT_FLAGS empty), because their compiler cache then holds most of
-# its objects and a hanging mutant reaches the watchdog sooner.
+# The testbench is compiled at -Og as one C++ file. Its build took about 2.5 times as long at -O1
+# as at -O0, and at -O0 its three small-build seeds took 38 CPU seconds against 8 at -Og (commit
+# 187d5e2). The mutant copies build it split at -O1 (CTRL_OPT_FLAGS empty), because their
+# compiler cache then holds most of its objects and a hanging mutant reaches the watchdog sooner.
 CTRL_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-Og $(VERILATOR_ONE_FILE)
 
 .PHONY: test-ctrl test-ctrl-large test-ctrl-small build-ctrl
