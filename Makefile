@@ -208,7 +208,8 @@ elab_read_elab-large-column := $(ELAB_READ) --top $(LARGE_COLUMN)
 elab_read_elab-large-top := $(ELAB_READ) --blackboxed-module $(LARGE_COLUMN) --top $(TOP) \
 	-G BUILD=$(build_param_large)
 
-# The large top takes over 7 GB, so a shared machine can run it under a lock (for example
+# The large top takes over 7 GB (7,166 MB and 271 CPU seconds at commit 187d5e2, 150 s of them
+# in check and 69 s in opt_clean), so a shared machine can run it under a lock (for example
 # LARGE_JOB_WRAPPER="flock /path/to/lock").
 LARGE_JOB_WRAPPER ?=
 elab_wrapper_elab-large-top := $(LARGE_JOB_WRAPPER)

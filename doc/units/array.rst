@@ -134,6 +134,8 @@ The update kind is ACC_UINT32 when both formats are UINT8, ACC_INT32 for other i
 
 The B scales are written in launch time like the weights. A write lands in a pending register of its bank in every column and is copied into the active register of column n R/2 + 1 + n cycles later, when the rows launched before it have read the old value. Two B scale writes to the same bank must therefore be at least R/2 + C cycles apart (96 large, 24 small), which ``jm_colred_chk`` checks. A feeder that writes the scales with the first weight row of each load meets this, because loads alternate between the banks and each takes at least R cycles.
 
+The B scale valid and bank bits that the feeder broadcasts reach the columns through registered copies in ``jm_colred``, one for every group of eight columns, so that no copy drives more than nine loads. Synthesis does not buffer a net that leaves a kept module, and a keep attribute stops Yosys from merging the copies. The pending register of a column is therefore written one cycle after the port, while the commit into the active register stays R/2 + 1 + n cycles after the port, so the new value is in place R/2 - 1 cycles before the first commit reads it. The spacing rule above and the port timing seen by the feeder and the checkers are unchanged.
+
 Verification
 ------------
 

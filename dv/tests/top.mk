@@ -15,7 +15,9 @@ TOP_KNOWN := dv/tests/known_failures.txt
 # files rather than one joined file each. The small top is the longest path of make ci, so it
 # takes JOBS compile jobs of its own beside the job server. The large top keeps four, which
 # bounds its memory. Verilator ignores --build-jobs and compiles through the job server when
-# MAKEFLAGS names one, so MAKEFLAGS is cleared for the top builds.
+# MAKEFLAGS names one, so MAKEFLAGS is cleared for the top builds. A top-level run spends about
+# 98% of its time in the Verilated model, and -O2 or -Os made the runs slower, so the harness
+# keeps the default optimization.
 TOP_VFLAGS_large := --hierarchical dv/tests/top.vlt -fno-dfg --build-jobs 4 --output-groups 0
 TOP_VFLAGS_small := -fno-dfg --build-jobs $(JOBS) --output-groups 0
 

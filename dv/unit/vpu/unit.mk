@@ -41,7 +41,8 @@ $(BUILD_DIR)/unit-vpu-reduce-large/Vtb_reduce $(BUILD_DIR)/unit-vpu-reduce-small
 # The post-process testbench is compiled at -O0 as one C++ file, because its builds cost far
 # more than its seeds. The mutant copies build it split at -O1 (VPU_PP_OPT_FLAGS empty), so
 # that they share the objects of unchanged files and a mutant that hangs reaches the watchdog
-# sooner.
+# sooner. The binaries do not depend on these flags, so a changed setting is rebuilt only in a
+# fresh tree such as that of .ci/run.
 VPU_PP_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0 $(VERILATOR_ONE_FILE)
 VPU_PP_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/acc/acc.f -f rtl/sfu/sfu.f -f rtl/vpu/vpu.f \
 	-f dv/models/acc_models.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv dv/sva/jm_vpu_chk.sv \

@@ -121,6 +121,10 @@ beside a layout on all cores.
 | `make mutants` | the mutants of `dv/mutants/table.csv` on the small build, and the equivalence proofs of the survivors | 526, 2,152 | 2,344, 2,169 |
 | `make formal` | the SymbiYosys tasks of the scoreboard, command processor, scratchpad arbiter and DMA, each with a wall-clock limit | 199, 140 | 179, 141 |
 
+In the 2-core run the 140 top-level tests took 1,250 CPU seconds, the
+longest `mm_dr7_u8_mem` (187), `mm_mem_tiles` (100) and `cvt_dr7_u8_sum`
+(80).
+
 The targets below run outside CI.
 
 | Target | Checks |
