@@ -69,8 +69,9 @@ The stimulus of each test is in ``dv/tests/README.rst`` (Test plan).
        after its last C line. At latency 0 the matmul and 7 loads filled
        the queue from cycle 43,878 to 62,654, the DMA then had no command
        for about 10,300 cycles, and the other 11 loads ran after the
-       matmul (18,796 + 11 x 1,024 = 30,060 cycles). At latency 200, 12 of
-       the 19 loads ran after it.
+       matmul (18,796 + 11 x 1,024 = 30,060 cycles). At latency 200 the
+       queue was full from cycle 124,233 until the matmul retired at
+       143,209, and 12 of the 19 loads ran after it.
 
        The scratchpad costs the rest. The DMA write port was refused in
        342, 369 and 346 of three windows of 2,048 cycles (0.82 to 0.83
@@ -87,8 +88,9 @@ The stimulus of each test is in ``dv/tests/README.rst`` (Test plan).
        ids and the scoreboard), and the DMA write side must keep one line
        per cycle through single-cycle bank conflicts, for example by
        offering a younger buffered line of another bank. With the deeper
-       queue alone the loads are estimated at about 21,300 cycles, which
-       was not run. The figures come from monitors bound into ``jm_spad``
+       queue alone the loads are estimated at about 21,300 cycles (16,400
+       beside the feeder at 0.825 lines per cycle, the rest at 1.0),
+       which was not run. The figures come from monitors bound into ``jm_spad``
        and ``jm_cmd_retire`` for one run, which are not kept.
    * - ``abort_acted_cycle``, small build, seed 1511
      - Two to four more bursts (ID 0x4 reads, ID 0xC writes) are accepted
@@ -156,7 +158,9 @@ Checks not run
    * - Large-build top-level tests
      - 131 of 132 passed, with ``dma_load_beside_matmul`` failing, in 47
        minutes of wall time and 9,062 CPU seconds with four jobs, 1.96 GB
-       at the peak. The six ordering tests of ``jm_test_sync.cpp`` passed
+       at the peak. Among them ``mm_dr7_u8_mem`` (six matmuls at K =
+       65,536 from memory) took 591,910 cycles and 1,166 CPU seconds, and
+       ``mm_dr7_u8_mem_tile`` 69,992 cycles. The six ordering tests of ``jm_test_sync.cpp`` passed
        later. ``decode_limits``, ``err_addr_exact``, ``err_addr_high``,
        ``address_carry``, ``decode_error_behind_engines`` and
        ``dma_full_row`` have not run on the large build.
@@ -741,7 +745,8 @@ Limits of the verification
      - A refusal with only records in flight is checked by no test.
      - ``ctl_enable_clear``
      - The design refuses both while STATUS.BUSY is 1, and the model, which
-       has no timing, only while a wait blocks. The tests therefore write
+       has no timing, only while a wait blocks. The harness compares
+       every ``write_reg`` response with the model, so the tests write
        them while disabled only once the engine is idle.
    * - CYCLES_HI and ACTIVE_HI
      - The latch of a non-zero upper half is not checked at the top level.
@@ -786,8 +791,9 @@ Limits of the verification
        buffer or its store.
      - ``make seq-rate`` at f2f419c, ``make perf PERF_BUILDS=large`` at
        907a750
-     - The stand-ins return a group at a fixed rate, while the four-beat
-       B bursts share 64 reads in flight with the A rows.
+     - Most of the difference of about 3,900 cycles lies in the group
+       waits. The stand-ins return a group at a fixed rate, while the
+       four-beat B bursts share 64 reads in flight with the A rows.
    * - X check of the unit netlists
      - Every input is held at 0 after reset, so the check covers the reset
        state and the idle outputs only. The payload fields of a port with
@@ -813,9 +819,8 @@ Coverage
 --------
 
 ``make coverage`` and ``make coverage-large`` pass their 90% targets (the
-measured results of ``README.md``). The lines and branches left unhit by
-the large build's merge are those below, and every other unit has all of
-its lines and branches hit. The 151 cover points are all hit (acc 4, axi
+measured results of ``README.md``). The table gives the units whose lines
+or branches the large build's merge leaves unhit. The 151 cover points are all hit (acc 4, axi
 1, cmd 52, dma 12, sb 4, seq 2, sfu 55, spad 21).
 
 ======  ========================  ========================
@@ -834,13 +839,14 @@ whole   3,186 of 3,234 (98.5%)    1,793 of 1,850 (96.9%)
 
 The table is of ``make coverage-large`` at 36187e2, which leaves out
 ``mm_dr7_u8_mem`` because K = 65,536 with operands in memory takes hours on
-the instrumented top. Every line and branch of the other units is hit: array (56 lines, 57
-branches), axi (35, 32), common (200, 88), mxu_top (17 lines, no branch),
+the instrumented top. Every line and branch of the other units is hit:
+array (56 lines, 57 branches), axi (35, 32), common (200, 88), mxu_top (17 lines, no branch),
 sb (37, 36), sfu (266, 147) and spad (73, 46). Of the 48 unhit lines,
 38 are unhit in both builds and 10 are reached only by the small build
 (the split paths of ``jm_feed_wt`` for the folded array and the ``fp8``
 function of ``jm_acc_slice``). The 16 lines that only the large build has
-(three in ``jm_acc_slice``, 13 in ``jm_colred_col``) are all hit.
+(three operand pipes of the later chain links in ``jm_acc_slice``, 13 in
+``g_large_combine`` and ``g_narrow`` of ``jm_colred_col``) are all hit.
 
 The 38 lines unhit in both builds, counted at 36187e2, are these.
 
@@ -856,9 +862,7 @@ The 38 lines unhit in both builds, counted at 36187e2, are these.
   reasoned from the code and not proved, so the lines are not excluded.
 
 The lines of colred are below 90% on both builds (53 of 61, 86.9%, in
-``make coverage`` at 1bbf03b), and the whole figure carries them. An
-exclusion in ``dv/tests/coverage_exclusions.txt`` fails the report when
-its line no longer holds its text.
+``make coverage`` at 1bbf03b), and the whole figure carries them.
 
 Specification points decided by the model
 -----------------------------------------
@@ -876,6 +880,7 @@ decide a result.
    * - INT8 saturation below -128, where the text gives the largest finite
        value with the sign of the value (-127)
      - -128 (0x80), as in DR-7, so that saturation stays monotonic
+       (-128.4 rounds to -128)
    * - Sign of the infinity for an E5M2 or BF16 overflow in NaN mode
      - The sign of the value
    * - Function codes 8 to 15
