@@ -160,22 +160,23 @@ Checks not run
        minutes of wall time and 9,062 CPU seconds with four jobs, 1.96 GB
        at the peak. Among them ``mm_dr7_u8_mem`` (six matmuls at K =
        65,536 from memory) took 591,910 cycles and 1,166 CPU seconds, and
-       ``mm_dr7_u8_mem_tile`` 69,992 cycles. The six ordering tests of ``jm_test_sync.cpp`` passed
-       later. ``decode_limits``, ``err_addr_exact``, ``err_addr_high``,
+       ``mm_dr7_u8_mem_tile`` 69,992 cycles. The six ordering tests of
+       ``jm_test_sync.cpp`` passed later. ``decode_limits``, ``err_addr_exact``, ``err_addr_high``,
        ``address_carry``, ``decode_error_behind_engines`` and
        ``dma_full_row`` have not run on the large build.
      - ``make -k -j4 JOBS=4 test-top-large`` at 2091219 with
        ``JM_TEST_TIMEOUT=7200``, ``make top-large-<test>`` at ffc3213
      - Outside CI, because the build and the runs take more than an hour.
-       The large model simulates a few hundred cycles per second. The six
-       tests that have not run were added after the last run.
+       The large model simulates a few hundred cycles per second. The
+       tests that have not run on the large build were added after
+       ffc3213.
    * - Large-build array testbench
      - Passed (355 rows) inside ``make coverage-large``, not run since
      - ``make test-array-large`` at 36187e2
      - Outside CI for its build time.
    * - Rate figures of the large build
-     - The rate tests passed at 2091219, but only these figures were
-       kept: ``cmd_rate_fences`` 1.00 cycles per fence with 1.00 cycles
+     - The rate tests other than ``dma_load_beside_matmul`` passed at
+       2091219, but only these figures were kept: ``cmd_rate_fences`` 1.00 cycles per fence with 1.00 cycles
        from a record's B response to the next record's AW, and the row
        reduction over rows of eight beats 9.000 cycles per row (9.062 for
        sub_exp with row_sum) against the 10 specified.
@@ -453,8 +454,8 @@ Limits of the design
      - 49% on the large build with a 256 KiB region, where A cannot stay
        resident, and 56% to 61% on the small build with 64 or 128 KiB
      - ``make seq-rate`` at f2f419c (stand-ins)
-     - A must be read again for every N tile when it cannot stay
-       resident.
+     - A resident A needs a region that holds all of A beside the
+       staging buffers (``doc/interface.rst``, Staging region).
    * - A transposed A in memory is never held resident.
      - none
      - none
@@ -796,10 +797,11 @@ Limits of the verification
        four-beat B bursts share 64 reads in flight with the A rows.
    * - X check of the unit netlists
      - Every input is held at 0 after reset, so the check covers the reset
-       state and the idle outputs only. The payload fields of a port with
-       a valid of its own are not checked.
+       state and the idle outputs only. The SRAM models start with random
+       contents, not X, and the payload fields of a port with a valid of
+       its own are not checked.
      - ``make gates-x``
-     - The SRAM models start with random contents, not X.
+     - The check is of the reset state (``syn/README.rst``, X check).
    * - Coverage files of earlier builds
      - The report writes the SHA-256 of every file of ``rtl/`` when it
        runs, not when the testbenches were built, so a coverage file left
@@ -812,16 +814,16 @@ Limits of the verification
        specification that no test checks, with their reasons. The reading
        of the test plan against ``doc/interface.rst`` that found them was
        not exhaustive.
-     - none
-     - not recorded
+     - read by hand
+     - Each rule has its reason in the test plan.
 
 Coverage
 --------
 
 ``make coverage`` and ``make coverage-large`` pass their 90% targets (the
 measured results of ``README.md``). The table gives the units whose lines
-or branches the large build's merge leaves unhit. The 151 cover points are all hit (acc 4, axi
-1, cmd 52, dma 12, sb 4, seq 2, sfu 55, spad 21).
+or branches the large build's merge leaves unhit. The 151 cover points
+are all hit (acc 4, axi 1, cmd 52, dma 12, sb 4, seq 2, sfu 55, spad 21).
 
 ======  ========================  ========================
 Unit    Lines                     Branches
