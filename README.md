@@ -62,8 +62,9 @@ operands from memory and stores C through its own DMA queue.
 
 Every feature is built in both builds. The top-level tests and the unit
 testbenches run on both builds, the scoreboard's in two configurations and
-the special-function unit's on both lane counts. `doc/known_issues.rst` lists the features that are not built, the tests
-that fail, the checks that were not run and the limits of the design.
+the special-function unit's on both lane counts. `doc/known_issues.rst`
+lists the features that are not built, the tests that fail, the checks
+that were not run and the limits of the design.
 
 ## Measured results
 
@@ -73,10 +74,10 @@ counters.
 | Figure | Target | Result | Commit | Make target |
 |---|---|---|---|---|
 | Array utilization, 512 x 512 x 512 INT8 in the scratchpad, large build | 90% | 93.1% (35,191 cycles) | cf29828, 7535081 | `make perf PERF_BUILDS=large` |
-| The same, small build | 90% | missed, the 512 KiB of operands do not fit in 256 KiB | none | `make perf PERF_BUILDS=small` |
+| The same, small build | 90% | missed, the 512 KiB of operands do not fit in 256 KiB | 74331bd | `make perf PERF_BUILDS=small` |
 | Array utilization, operands in memory at 200-cycle latency, large build | 80% | 81.1% (ACTIVE 32,768 in 40,422 cycles) | 907a750, 7535081 | `make perf PERF_BUILDS=large` |
 | The same, small build | 80% | 92.9% (ACTIVE 524,288 in 564,640 cycles) | 74331bd | `make perf PERF_BUILDS=small` |
-| FP8 and E2M1 rows into the array during a pass, small build | 1 row per cycle | 1.000 | cf29828 | `make top-small-gemm_fp_rate` |
+| FP8 and E2M1 rows into the array during a pass, small build | 1 row per cycle | 1.000, recorded at cf29828, and within the test's 0.98 to 1.01 at 187d5e2 | cf29828, 187d5e2 | `make top-small-gemm_fp_rate` |
 | exp, tanh and sigmoid in FP32, 1,000,000 points and the exponent boundaries | 2 ULP | 0.500, 0.519 and 0.500 ULP (GELU 1.673, the largest of the seven) | 589a89c | `make sfu-accuracy` |
 | exp, tanh and sigmoid in BF16 | 1 ULP | 0.500 ULP each | 589a89c | `make sfu-accuracy` |
 | DMA sustained rate, long load and store at 200-cycle latency, both builds | 1 beat per cycle | 1.000 | 6ed2abe | `make test-dma` |
@@ -87,7 +88,7 @@ counters.
 | Gate-level checks of the small build | one top-level test on the top netlist, every unit netlist leaves reset with known control outputs | not met, 20 of 22 unit netlists pass the X check, and `gemm_s8_s8` passes with part of the top as netlists | 187d5e2, 36187e2 | `make gates` |
 | Line and branch coverage of `rtl/`, unit testbenches and small-build top-level tests | 90% of each | 98.8% of lines (3,223 of 3,263), 98.0% of branches (1,880 of 1,918), 151 of 151 cover points | 187d5e2 | `make coverage` |
 | The same with the large build's top-level tests | 90% of each | 98.5% of lines (3,186 of 3,234), 96.9% of branches (1,793 of 1,850), 151 of 151 cover points | 36187e2 | `make coverage-large` |
-| Mutants of `dv/mutants/table.csv`, small build | every survivor killed by a new test or proved equivalent, at most two waived | 100 rows, 91 killed, 9 proved equivalent, none waived | c60aca2, f98d504 | `make mutants` |
+| Mutants of `dv/mutants/table.csv`, small build | every survivor killed by a new test or proved equivalent, at most two waived | 100 rows, 91 killed, 9 proved equivalent, none waived | c60aca2, f98d504 | `make mutants-run`, `make mutants-equiv` |
 | `.ci/run` on a fresh clone, 8 cores | 30 minutes | 762 s, 89.4 CPU minutes (5,077 s user, 290 s system) | 187d5e2 | `.ci/run` |
 | `.ci/run` on a fresh clone, 2 cores | 100 CPU minutes, so that 2 cores finish within an hour | 90.7 CPU minutes (5,151 s user, 288 s system), 4,013 s beside a layout on all cores | 187d5e2 | `.ci/run` |
 
