@@ -50,7 +50,7 @@ VERILATOR_WARN := -Wall
 VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique \
 	-CFLAGS -std=c++17 --output-split 20000 $(VERILATOR_OPT_FLAGS)
 
-# The PE, DMA, scratchpad and reduction testbenches (2 to 12 MB of C++) and the control and
+# The PE, DMA, scratchpad and row reduction testbenches (2 to 12 MB of C++) and the control and
 # post-process testbenches (15 to 37 MB) are compiled as one file, because the precompiled headers
 # and the split files cost more than that one compile. With ccache off on the RTL of commit
 # 36187e2, the small PE build took 17.5 CPU seconds against 27.6 split, the two DMA builds 11.0
