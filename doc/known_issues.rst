@@ -5,7 +5,7 @@ Two top-level tests fail, ``dma_load_beside_matmul`` on the large build and
 ``abort_acted_cycle`` on the small build. Both are listed with their build
 in ``dv/tests/known_failures.txt``, so ``make test-top`` and ``make
 test-top-large`` report them as known failures. Every figure below names
-the make target and the commit that measured it.
+the make target that measured it and, where it was recorded, the commit.
 
 Features not built
 ------------------
