@@ -177,12 +177,9 @@ The state of every test is in ``dv/tests/README.rst`` and
        cells, 0.299 ns, both on the command processor's status path.
        Every block and unit has a figure of its own (3c2caa6, or 187d5e2
        for the units changed since), read by those tops
-       (``doc/known_issues.rst``, Timing).
-       ``make pnr`` passes at both corners for 24 of its 58 rows
-       on the SDC with stated port delays and for four more on the
-       earlier SDC (PE, small reduction column, small accumulator slice,
-       CORDIC stage). The other rows have no result
-       (``doc/known_issues.rst``, Layout).
+       (``syn/README.rst``, Results). ``make pnr`` results are given per
+       row in ``syn/README.rst`` (Layout results), and the rows that do
+       not pass or have no result in ``doc/known_issues.rst`` (Layout).
    * - DR-12
      - high
      - The small build cannot hold the 512 KiB of operands of the 512 cubed
