@@ -22,6 +22,9 @@ FUNCTIONS = [
 
 FP32_TARGET = 2.0
 BF16_TARGET = 1.0
+# the softmax bound of the interface specification takes the reciprocal of normalize at 2 ULP
+RECIP_TARGET = 2.0
+RECIP_CODE = 6
 
 
 def reference(name, x):
@@ -116,6 +119,35 @@ def errors(out, ref, mantissa_bits, overflow):
     return error
 
 
+def to_fp32(values):
+    return values.astype(np.float32).astype(np.float64)
+
+
+def normalize(binary, points, rng):
+    """Reciprocal of the row value as normalize takes it, and the product x (1/v) rounded to FP32.
+
+    Half of the row values are sums of a softmax row (1 to 2^17), half random positive and negative
+    FP32 encodings. Each x lies between 0 and the row value, as softmax numerators do."""
+    half = points // 2
+    sums = to_fp32(rng.uniform(1.0, 2.0 ** 17, half))
+    bits = rng.integers(1, 0x7F800000, points - half, dtype=np.uint64).astype(np.uint32)
+    bits |= (rng.integers(0, 2, points - half, dtype=np.uint32) << 31).astype(np.uint32)
+    v = np.concatenate([sums, bits.view(np.float32).astype(np.float64)]).astype(np.float32)
+    reciprocal = run_model(binary, RECIP_CODE, v)
+    x = (rng.uniform(0.0, 1.0, len(v)) * v.astype(np.float64)).astype(np.float32)
+    with np.errstate(over="ignore", divide="ignore", invalid="ignore", under="ignore"):
+        product = (x * reciprocal).astype(np.float32)
+        recip_ref = 1.0 / v.astype(np.float64)
+        product_ref = x.astype(np.float64) / v.astype(np.float64)
+    # 1/v beyond the FP32 range is compared by its infinity or zero
+    recip_error = errors(reciprocal, recip_ref, 23, (2.0 - 2.0 ** -24) * 2.0 ** 127)
+    product_error = errors(product, product_ref, 23, (2.0 - 2.0 ** -24) * 2.0 ** 127)
+    # the product is measured where 1/v is a normal number
+    magnitude = np.abs(v.astype(np.float64))
+    normal = (magnitude > 2.0 ** -128) & (magnitude <= 2.0 ** 126)
+    return v, recip_error, product_error[normal]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--model", required=True, help="sweep binary built from the C++ model")
@@ -154,10 +186,21 @@ def main():
                               f"(0x{x[index:index + 1].view(np.uint32)[0]:08X}), "
                               f"result {float(out[index]):.9g}, reference {ref[index]:.9g}")
                 failed = failed or enforced
+
+    v, recip_error, product_error = normalize(args.model, args.points, rng)
+    worst = int(np.argmax(recip_error))
+    print(f"normalize {len(v):8d} {recip_error[worst]:13.3f} {float(v[worst]):16.9g}   reciprocal of the row value")
+    print(f"normalize {len(product_error):8d} {product_error.max():13.3f} {'':16}   "
+          f"x times the reciprocal where 1/v is normal")
+    if recip_error[worst] > RECIP_TARGET:
+        misses.append(f"MISS normalize reciprocal: {int((recip_error > RECIP_TARGET).sum())} points over "
+                      f"{RECIP_TARGET:g} ulp, max {recip_error[worst]:.3f} ulp at {float(v[worst]):.9g}")
+        failed = True
+
     for line in misses:
         print(line)
     if failed:
-        print("sfu-accuracy: FAILED, exp, tanh or sigmoid misses its target")
+        print("sfu-accuracy: FAILED, exp, tanh, sigmoid or the reciprocal of normalize misses its target")
         return 1
     print("sfu-accuracy: passed" if not misses else "sfu-accuracy: passed, misses listed above are not enforced")
     return 0
