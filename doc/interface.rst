@@ -479,7 +479,7 @@ M x K, B is K x N and C is M x N.
      - M, N, K and batch count minus one
    * - 16-21, 22-27, 28-33
      - a_addr, b_addr, c_addr
-     - 48-bit byte addresses (scratchpad addresses use the low bits, the rest 0)
+     - 48-bit byte addresses
    * - 34-36, 37-39, 40-42
      - a_stride, b_stride, c_stride
      - row strides in bytes
@@ -504,7 +504,11 @@ b_trans it is stored as N x K. E2M1 elements are packed two per byte, the
 even index in bits [3:0], along the stored row. C is row-major M x N with
 elements of 4 bytes (INT32, FP32), 2 bytes (BF16) or 1 byte (FP8, INT8).
 Batch b adds ``b x 64 x batch_stride`` to a_addr, b_addr and c_addr.
-Block scales and the vectors are shared by every batch. The block
+C rows can overlap when C is in memory with a row stride below the row
+size, and C batches can overlap when c_batch_stride is shorter than a
+batch. A byte written more than once is then undefined, but holds that
+byte of one of the C elements written to it. Every other byte of C is
+exact. Block scales and the vectors are shared by every batch. The block
 scale of A for row m and K block j is the byte at ``a_scale_addr + m
 ceil(K/32) + j``, and the scale of B for column n and K block j is at
 ``b_scale_addr + n ceil(K/32) + j``. The per-channel scale vector is N
@@ -514,15 +518,19 @@ boundary (at vec_addr itself when chan_scale is 0).
 Legality. INT8 and UINT8 may be mixed, E4M3 and E5M2 may be mixed, and
 E2M1 pairs only with E2M1. out_fmt INT32 requires integer inputs and no
 channel scale, bias or function. a_scaled and b_scaled require an FP format.
-For every operand in the scratchpad, the base address and the row stride
-must be multiples of the scratchpad line (64 bytes large, 32 bytes small),
-and the row stride must hold a whole stored row (FIELD otherwise). With
-chan_scale or bias, vec_addr must be a multiple of the scratchpad line
-(FIELD otherwise). The
-extent of every scratchpad operand, scale and vector must lie inside the
-scratchpad (RANGE otherwise). An operand in memory may start at any byte
-address and have any row stride, but its extent over all batches must end
-at or below 2^48 (FIELD otherwise).
+The function must be one of the codes 0 to 7 of the special function
+table (FIELD otherwise). For every operand in the scratchpad, the base
+address and the row stride must be multiples of the scratchpad line
+(64 bytes large, 32 bytes small), and the row stride must hold a whole
+stored row (FIELD otherwise). With chan_scale or bias, vec_addr must be a
+multiple of the scratchpad line (FIELD otherwise). The extent of every
+scratchpad operand, scale and vector must lie inside the scratchpad (RANGE
+otherwise). A scratchpad address is taken with every bit of its field
+(48 bits for a_addr, b_addr and c_addr, 24 bits for the scale and vector
+addresses), so one with a bit set at or above the scratchpad size fails
+with RANGE and is never reduced to its low bits. An operand in memory may
+start at any byte address and have any row stride, but its extent over
+all batches must end at or below 2^48 (FIELD otherwise).
 
 The design as built executes every legal matmul: A, B and C each in the
 scratchpad or in memory, any batch count, A and B stored plain or
@@ -706,8 +714,9 @@ and write one FP32 result per row at ``red_addr + 4 row``.
 Post-process legality. row_value_addr must be a multiple of 4 when sub_exp
 or normalize is set, red_addr a multiple of 4 when row_max or row_sum is
 set, and vec_addr a multiple of the scratchpad line when chan_scale or bias
-is set. An address whose step is not selected is ignored. With more than
-one row, each stride must hold a whole row. out_fmt INT32 copies INT32 or
+is set. The function must be 0 to 7. An address whose step is not
+selected is ignored. With more than one row, each stride must hold a whole
+row. out_fmt INT32 copies INT32 or
 UINT32 values unchanged and allows no flag and no function. Any other
 violation of these rules fails with FIELD. The source, destination, row
 values, reductions and vectors must lie inside the scratchpad (RANGE
@@ -729,9 +738,10 @@ where q is the float64 softmax of the row, m the row maximum, D the largest
 the number of additions on one path of the row sum. The bound adds the
 relative errors of x - m (``|x - m| 2^-24``), of exp (4 x 2^-24 for 2 ULP), of
 the row sum (D + 4 + T units of 2^-24 from its terms and its own
-roundings), of the reciprocal (4 units, taken as 2 ULP like exp) and of the
-final product (1 unit), with 3 units for second-order terms. The absolute
-term covers results in the subnormal range.
+roundings), of the reciprocal (4 units for its 2 ULP, see Special
+functions) and of the final product (1 unit), with 3 units for
+second-order terms. The absolute term covers results in the subnormal
+range.
 
 Semaphore wait and signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -952,6 +962,12 @@ request.
      - 1 data beat per cycle
      - 1 data beat per cycle
 
+A drain beat is L columns of a C row. A source beat of a post-process is
+likewise L values of a source row in any input format, so a row of n
+values takes ceil(n/L) beats whether it holds FP32, INT32 or BF16 values.
+On the small build, for example, an FP32 row of 5 values is two beats and
+a BF16 row of 16 values four.
+
 Errors
 ------
 
@@ -1116,10 +1132,12 @@ unsigned). With chan_scale the value is multiplied by the FP32 scale of its
 column, and with bias the column's FP32 bias is added, each a rounded FP32
 operation. The result is converted with round-to-nearest-even to FP32, BF16,
 E4M3, E5M2 or INT8. In saturate mode (ovf_nan = 0) an overflow gives the
-largest finite value of the format with the sign of the value, and NaN
-gives 0 for INT8. In NaN mode (ovf_nan = 1) an overflow gives NaN for E4M3
-and INT8 (0x80 for INT8) and infinity for E5M2 and BF16, and FP32 keeps
-IEEE overflow to infinity.
+finite value of largest magnitude with the sign of the value, and NaN
+gives 0 for INT8. For INT8 that value is 127 (0x7F) above the range and
+-128 (0x80) below it. In NaN mode (ovf_nan = 1) an overflow gives NaN for
+E4M3 and INT8 (0x80 for INT8 in both directions) and the infinity with the
+sign of the value for E5M2 (0x7C, 0xFC) and BF16 (0x7F80, 0xFF80), and FP32
+keeps IEEE overflow to infinity.
 
 Conversion details. An infinite value counts as an overflow. FP32 output in
 saturate mode replaces an infinity with the largest finite value of its
@@ -1149,7 +1167,7 @@ INT8 rounds to the nearest integer, ties to even, and overflows outside
      - 0x7B (57,344)
      - 0x7E
    * - INT8
-     - 0x7F (127)
+     - 0x7F (127), 0x80 (-128) below the range
      - 0x00 in saturate mode, 0x80 in NaN mode
 
 Row reductions. A row is split into chunks of 16 columns, chunk j holding
@@ -1159,8 +1177,13 @@ balanced binary tree, whose first level combines columns 2i and 2i + 1 of
 the chunk. Chunk results are combined into four partial results, chunk j
 into partial j mod 4 in ascending j, each partial starting from its first
 chunk. The row result is (p0 op p1) op (p2 op p3), a missing partial
-counting as the fill value. Sums are rounded FP32 additions. The maximum
-of a NaN and any value is the canonical NaN, and +0 is greater than -0.
+counting as the fill value. Sums are rounded FP32 additions, and a sum
+with a NaN operand or of opposite infinities is the canonical NaN
+0x7FC00000, as in the FP32 accumulation. The maximum of a NaN and any
+value is the canonical NaN, and +0 is greater than -0. A row with a NaN
+among the values it reduces therefore gives 0x7FC00000, whether the NaN
+came from the source or from a step such as an infinity times a zero
+channel scale.
 The order is the same on both builds, so their results agree bit for bit.
 
 Output formats.
@@ -1459,6 +1482,14 @@ the RTL (make test-sfu), against NumPy float64 over 1,000,000 points per
 function and every exponent boundary. The targets are 2 ULP in FP32 for
 exp, tanh and sigmoid and 1 ULP after round-to-nearest-even conversion to
 BF16. The measured figures are in ``doc/units/sfu.rst``.
+
+The reciprocal that normalize takes of a row value v must lie within 2 ULP
+of 1/v in FP32, the figure that the softmax bound uses. make sfu-accuracy
+checks it over 1,000,000 row values, half of them softmax row sums from 1
+to 2^17 and half random finite FP32 values of either sign. At commit
+1e2ca8e the worst reciprocal was 0.500 ULP, and the normalize result
+x (1/v), rounded to FP32, was within 1.443 ULP of x/v for x between 0 and
+v wherever 1/v is a normal number.
 
 Design constants
 ----------------
