@@ -352,25 +352,28 @@ JM_TEST(rule_c_overlap) {
   fast_memory(tb);
   MmSpace space(tb);
 
+  // a c_stride of -1 keeps the stride of the plan
   struct Case {
     const char* what;
     bool c_mem;
     uint32_t m;
     uint32_t batch;
-    uint32_t c_stride;
+    int c_stride;
     uint32_t c_batch_stride;
   };
   const Case cases[] = {
-      {"rows 13 bytes apart in memory", true, 6, 1, 13, 0},
+      {"rows 13 bytes apart in memory, off the bus width", true, 6, 1, 13, 0},
+      {"rows at one address in memory", true, 4, 1, 0, 0},
       {"batches 64 bytes apart in memory", true, 4, 3, 32, 1},
-      {"batches 64 bytes apart in the scratchpad", false, 4, 3, 0, 1},
+      {"batches 64 bytes apart in the scratchpad", false, 4, 3, -1, 1},
   };
   for (const Case& c : cases) {
     MmShape shape = mm_shape(c.c_mem ? kMmCMem : 0, 0, 0, c.m, 8, 32);
     shape.batch = c.batch;
+    shape.unaligned = c.c_stride == 13;
     MmPlan plan = space.plan(shape);
     MatmulArgs& mm = plan.args;
-    if (c.c_stride) mm.c_stride = c.c_stride;
+    if (c.c_stride >= 0) mm.c_stride = uint32_t(c.c_stride);
     mm.c_batch_stride = c.c_batch_stride;
     plan.matmul = cmd_matmul(space.tag++, mm);
     mm_run(tb, mm_ring(plan), plan.work);
