@@ -46,7 +46,8 @@ uint32_t moderate_value(Tb& tb) {
   return tb.random(0, 1) << 31 | tb.random(120, 129) << 23 | tb.random(0, 0x7FFFFF);
 }
 
-// INT8 matmul of M = 4, N = 4, K = 2 whose C row m holds sums[m] in every column
+// INT8 matmul of 4 x 4 x 2 with B all ones, so C row m holds the sum of A row m in every
+// column; C goes from region on
 struct SumMatmul {
   MatmulArgs args;
   uint32_t region = 0;
