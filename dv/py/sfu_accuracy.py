@@ -123,11 +123,9 @@ def to_fp32(values):
     return values.astype(np.float32).astype(np.float64)
 
 
+# Row values of normalize, half of them softmax row sums from 1 to 2^17 and half random FP32
+# encodings of either sign, each with an x between 0 and v as a softmax numerator is.
 def normalize(binary, points, rng):
-    """Reciprocal of the row value as normalize takes it, and the product x (1/v) rounded to FP32.
-
-    Half of the row values are sums of a softmax row (1 to 2^17), half random positive and negative
-    FP32 encodings. Each x lies between 0 and the row value, as softmax numerators do."""
     half = points // 2
     sums = to_fp32(rng.uniform(1.0, 2.0 ** 17, half))
     bits = rng.integers(1, 0x7F800000, points - half, dtype=np.uint64).astype(np.uint32)
@@ -189,9 +187,10 @@ def main():
 
     v, recip_error, product_error = normalize(args.model, args.points, rng)
     worst = int(np.argmax(recip_error))
-    print(f"normalize {len(v):8d} {recip_error[worst]:13.3f} {float(v[worst]):16.9g}   reciprocal of the row value")
-    print(f"normalize {len(product_error):8d} {product_error.max():13.3f} {'':16}   "
-          f"x times the reciprocal where 1/v is normal")
+    print(f"normalize: reciprocal of {len(v)} row values, max {recip_error[worst]:.3f} ulp "
+          f"at {float(v[worst]):.9g}")
+    print(f"normalize: x (1/v) rounded to FP32 for the {len(product_error)} values with 1/v normal, "
+          f"max {product_error.max():.3f} ulp of x/v")
     if recip_error[worst] > RECIP_TARGET:
         misses.append(f"MISS normalize reciprocal: {int((recip_error > RECIP_TARGET).sum())} points over "
                       f"{RECIP_TARGET:g} ulp, max {recip_error[worst]:.3f} ulp at {float(v[worst]):.9g}")
