@@ -505,10 +505,10 @@ even index in bits [3:0], along the stored row. C is row-major M x N with
 elements of 4 bytes (INT32, FP32), 2 bytes (BF16) or 1 byte (FP8, INT8).
 Batch b adds ``b x 64 x batch_stride`` to a_addr, b_addr and c_addr.
 C rows can overlap when C is in memory with a row stride below the row
-size, and C batches can overlap when c_batch_stride is shorter than a
-batch. A byte written more than once is then undefined, but holds that
-byte of one of the C elements written to it. Every other byte of C is
-exact. Block scales and the vectors are shared by every batch. The block
+size, and C batches can overlap when 64 x c_batch_stride is below the
+extent of one batch of C, (M - 1) c_stride plus the row size. A byte
+written more than once is then undefined, but holds that byte of one of
+the C elements written to it. Every other byte of C is exact. Block scales and the vectors are shared by every batch. The block
 scale of A for row m and K block j is the byte at ``a_scale_addr + m
 ceil(K/32) + j``, and the scale of B for column n and K block j is at
 ``b_scale_addr + n ceil(K/32) + j``. The per-channel scale vector is N
