@@ -2,6 +2,7 @@
 #include <random>
 
 #include "jm_model.h"
+#include "jm_model_cvt.h"
 
 namespace {
 
@@ -416,6 +417,59 @@ void staging_check() {
   }
 }
 
+// conversion, reduction and decode results that the interface fixes, worked by hand
+void rule_check() {
+  using jm::convert_fp32;
+  expect(convert_fp32(0xC3010000u, jm::kOutInt8, false) == 0x80, "INT8 of -129 does not saturate to -128");
+  expect(convert_fp32(0x43000000u, jm::kOutInt8, false) == 0x7F, "INT8 of 128 does not saturate to 127");
+  expect(convert_fp32(0xC3010000u, jm::kOutInt8, true) == 0x80, "INT8 of -129 in NaN mode is not 0x80");
+  expect(convert_fp32(0x43000000u, jm::kOutInt8, true) == 0x80, "INT8 of 128 in NaN mode is not 0x80");
+  expect(convert_fp32(0xC7700000u, jm::kOutE5m2, true) == 0xFC, "E5M2 of -61440 in NaN mode is not -Inf");
+  expect(convert_fp32(0x47700000u, jm::kOutE5m2, true) == 0x7C, "E5M2 of 61440 in NaN mode is not +Inf");
+  expect(convert_fp32(0xC7700000u, jm::kOutE5m2, false) == 0xFB, "E5M2 of -61440 does not saturate");
+  expect(convert_fp32(0xFF7F8000u, jm::kOutBf16, true) == 0xFF80, "BF16 overflow in NaN mode is not -Inf");
+  expect(convert_fp32(0xFF7F8000u, jm::kOutBf16, false) == 0xFF7F, "BF16 overflow does not saturate");
+  expect(jm::reduce_row({0x3F800000u, 0xFFC12345u, 0x40000000u}, false) == jm::kFp32NaN,
+         "row sum with a NaN is not the canonical NaN");
+  expect(jm::reduce_row({0x7F800000u, 0xFF800000u}, false) == jm::kFp32NaN,
+         "row sum of opposite infinities is not the canonical NaN");
+
+  // function code 8 of a post-process, a scale address at the scratchpad size for each build
+  for (int build = 0; build < 2; build++) {
+    jm::Model model(jm::BuildCfg::make(build));
+    setup(model);
+    Ring ring{model};
+    uint8_t post[64] = {jm::kOpPost};
+    post[4] = 0x22;
+    post[5] = 8;
+    put(post, 10, 3, 2);
+    put(post, 16, 0x1000, 4);
+    ring.push(post);
+    model.run();
+    expect(model.halted() && model.records[0].cause == jm::kCauseField, "function code 8 not FIELD");
+
+    jm::Model scaled(jm::BuildCfg::make(build));
+    setup(scaled);
+    Ring scaled_ring{scaled};
+    uint8_t cmd[64] = {jm::kOpMatmul, 0x20};
+    cmd[4] = 0x22;
+    cmd[5] = 1;
+    put(cmd, 8, 3, 2);
+    put(cmd, 10, 3, 2);
+    put(cmd, 12, 3, 2);
+    put(cmd, 22, 0x1000, 6);
+    put(cmd, 28, 0x2000, 6);
+    put(cmd, 34, 64, 3);
+    put(cmd, 37, 64, 3);
+    put(cmd, 40, 64, 3);
+    put(cmd, 52, scaled.cfg.spad_bytes, 3);
+    scaled_ring.push(cmd);
+    scaled.run();
+    expect(scaled.halted() && scaled.records[0].cause == jm::kCauseRange,
+           "scale address at the scratchpad size not RANGE");
+  }
+}
+
 int main() {
   std::mt19937_64 rng(7);
   gemm_check(0, rng);
@@ -425,6 +479,7 @@ int main() {
   placement_check(1, rng);
   staging_check();
   error_check();
+  rule_check();
   std::printf("%s model self-test seed=7\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }
