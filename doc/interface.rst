@@ -509,9 +509,10 @@ size, and C batches can overlap when 64 x c_batch_stride is below the
 extent of one batch of C, (M - 1) c_stride plus the row size. A byte
 written more than once is then undefined, but holds that byte of one of
 the C elements written to it. Every other byte of C is exact. Block
-scales and the vectors are shared by every batch. The block scale of A for row m and K block j is the byte at ``a_scale_addr + m
-ceil(K/32) + j``, and the scale of B for column n and K block j is at
-``b_scale_addr + n ceil(K/32) + j``. The per-channel scale vector is N
+scales and the vectors are shared by every batch. The block scale of A
+for row m and K block j is the byte at ``a_scale_addr + m ceil(K/32) +
+j``, and the scale of B for column n and K block j is at ``b_scale_addr +
+n ceil(K/32) + j``. The per-channel scale vector is N
 FP32 values at vec_addr, and the bias vector follows it at the next line
 boundary (at vec_addr itself when chan_scale is 0).
 
