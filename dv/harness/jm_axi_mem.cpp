@@ -257,6 +257,11 @@ void AxiMem::check_stable(const AxiMasterOut& out) {
 void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycle) {
   now_ = cycle;
   check_stable(out);
+  if (out.arvalid && !prev_ar_pending_) ar_since_ = now_;
+  if (out.awvalid && !prev_aw_pending_) aw_since_ = now_;
+  uint32_t reads_before = outstanding_reads;
+  uint32_t writes_before = outstanding_writes;
+  bool read_ended = false;
 
   if (out.arvalid && in.arready) {
     check_burst("AR", out.arid, out.araddr, out.arlen, out.arsize, out.arburst, out.arcache,
@@ -267,7 +272,8 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
                 now_ + latency(), 0, false};
     if (out.arid == cfg.random_error_id) burst.random_error = chance(cfg.random_error_rate);
     reads_[out.arid & 15].push_back(burst);
-    if (log_transfers) transfers.push_back(Transfer{Transfer::kAr, out.arid, out.araddr, out.arlen, 0, now_});
+    if (log_transfers)
+      transfers.push_back(Transfer{Transfer::kAr, out.arid, out.araddr, out.arlen, 0, now_, ar_since_});
     read_bursts++;
     read_lengths[burst.beats]++;
     IdTraffic& traffic_of_id = traffic[out.arid & 15];
@@ -293,6 +299,7 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
       if (++burst.beat == burst.beats) {
         queue.pop_front();
         outstanding_reads--;
+        read_ended = true;
       }
     }
     r_held_ = false;
@@ -306,7 +313,8 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     Burst burst{out.awid, out.awaddr, uint32_t(out.awlen) + 1, 1u << out.awsize, 0, 0, false};
     if (out.awid == cfg.random_error_id) burst.random_error = chance(cfg.random_error_rate);
     aw_queue_.push_back(burst);
-    if (log_transfers) transfers.push_back(Transfer{Transfer::kAw, out.awid, out.awaddr, out.awlen, 0, now_});
+    if (log_transfers)
+      transfers.push_back(Transfer{Transfer::kAw, out.awid, out.awaddr, out.awlen, 0, now_, aw_since_});
     write_bursts++;
     write_lengths[uint32_t(out.awlen) + 1]++;
     IdWriteTraffic& writes_of_id = write_traffic[out.awid & 15];
@@ -353,6 +361,10 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
 
   // A burst that ends on the edge on which another is issued has left by then, so the limits
   // are checked on the counts after the edge.
+  if (reads_before == kMaxOutstandingReads && read_ended && out.arvalid && in.arready)
+    read_swaps_at_limit++;
+  if (writes_before == kMaxOutstandingWrites && in.bvalid && out.bready && out.awvalid && in.awready)
+    write_swaps_at_limit++;
   if (outstanding_reads > kMaxOutstandingReads)
     violation(std::to_string(outstanding_reads) + " reads outstanding, limit 64");
   if (outstanding_writes > kMaxOutstandingWrites)

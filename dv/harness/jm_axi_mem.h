@@ -128,6 +128,8 @@ struct Transfer {
   uint8_t len;
   uint8_t resp;
   uint64_t cycle;
+  // first cycle of VALID for an AR or AW
+  uint64_t valid_cycle = 0;
 };
 
 struct WriteEvent {
@@ -153,6 +155,12 @@ class AxiMem {
   // index of a new watch on bursts that start in [low, high)
   size_t watch(uint64_t low, uint64_t high);
   void clear_peaks() { peak_reads = outstanding_reads; peak_writes = outstanding_writes; }
+  // an AR or AW shown in the last cycle and not accepted
+  bool ar_waiting() const { return prev_ar_pending_; }
+  bool aw_waiting() const { return prev_aw_pending_; }
+  const AxiMasterOut& last_out() const { return prev_; }
+  // holds the ready or the responses of a channel of pause_channels low for this many cycles
+  void pause(int channel, uint32_t cycles) { pause_left_[channel] = cycles; }
 
   SparseMem mem;
   AxiMemCfg cfg;
@@ -169,6 +177,9 @@ class AxiMem {
   uint32_t outstanding_writes = 0;
   uint32_t peak_reads = 0;
   uint32_t peak_writes = 0;
+  // edges at the limit on which one burst ended and another was accepted
+  uint64_t read_swaps_at_limit = 0;
+  uint64_t write_swaps_at_limit = 0;
   // bursts accepted, by length in beats
   std::map<uint32_t, uint64_t> read_lengths;
   std::map<uint32_t, uint64_t> write_lengths;
@@ -234,6 +245,8 @@ class AxiMem {
   bool prev_ar_pending_ = false;
   bool prev_aw_pending_ = false;
   bool prev_w_pending_ = false;
+  uint64_t ar_since_ = 0;
+  uint64_t aw_since_ = 0;
   AxiMasterOut prev_{};
 };
 

@@ -42,6 +42,11 @@ JM_TEST(cover_reads_writes_at_limit) {
   tb.note("64 reads and 32 writes outstanding together in " + std::to_string(both_cycles) +
           " cycles");
   tb.check(both_cycles > 0, "the load and the store never held 64 reads and 32 writes at once");
+
+  // the memory model checks the limits on the counts after each edge
+  tb.note("at the limit, " + std::to_string(tb.axi.read_swaps_at_limit) +
+          " edges took a last R beat and an AR, and " + std::to_string(tb.axi.write_swaps_at_limit) +
+          " took a B response and an AW");
 }
 
 // a signal write answered with SLVERR, then CLEAR_ERROR and one more signal
