@@ -94,8 +94,12 @@ Ports
 The master uses INCR bursts (AxBURST = 01), AxSIZE equal to the bus width
 except for completion records and semaphore writes, AxCACHE = 0011 and
 AxPROT = 000. No burst is longer than 1 KiB or crosses a 4 KiB boundary.
-At most 64 read bursts and 32 write bursts are outstanding. Write data is
-sent in the order of the AW handshakes. The engine needs responses in order
+At most 64 read bursts and 32 write bursts are outstanding after any clock
+edge. A read burst is outstanding from its AR handshake until the edge that
+takes its last R beat, and a write burst from its AW handshake until the
+edge that takes its B response. A burst that ends on an edge no longer
+counts after it, so a new burst may be accepted on that edge at the limit.
+Write data is sent in the order of the AW handshakes. The engine needs responses in order
 only per ID. It uses these IDs:
 
 .. list-table::
@@ -246,7 +250,10 @@ marked "disabled and not busy only" do so also while STATUS.BUSY is 1.
      - RING_SIZE
      - RW, disabled and not busy only
      - 1
-     - [4:0] log2 of the number of ring slots, 1 to 16 (other values return SLVERR)
+     - [4:0] log2 of the number of ring slots, 1 to 16. A write whose value
+       after the byte enables lies outside 1 to 16, as does every value with
+       a bit set above [4:0], returns SLVERR and changes neither RING_SIZE
+       nor RING_HEAD and RING_TAIL
    * - 0x02C
      - RING_HEAD
      - RW, disabled and not busy only
@@ -357,7 +364,10 @@ the masked RING_HEAD.
 
 While ENABLE is 1 and HALTED is 0, the engine fetches the commands between
 its fetch pointer and RING_TAIL, several ahead of execution. When ENABLE
-changes from 0 to 1, the fetch pointer is set to RING_HEAD. Clearing ENABLE
+changes from 0 to 1, the fetch pointer is set to RING_HEAD unless commands
+fetched before ENABLE was cleared still wait (behind a blocked semaphore
+wait, for example). Those commands are not fetched again. Each runs once,
+and fetching resumes after the last of them. Clearing ENABLE
 stops further fetches; commands already fetched complete. A RING_TAIL write
 may come at any time, also while commands run and while the engine is
 halted. It only adds commands. A tail value that moves the tail backwards
@@ -643,7 +653,10 @@ Operand reads use AXI ID 0x4 and C writes ID 0xC, as load and store
 commands do. A read response error on an operand read fails the matmul
 with READ_SLVERR or READ_DECERR, a write response error on a C write with
 WRITE_SLVERR or WRITE_DECERR, and ERR_ADDR holds the failing burst's
-address as issued.
+address as issued. When an operand read and a C write of one matmul both
+receive error responses, either cause may be reported, because the order
+of the two depends on timing. ERR_ADDR then holds the address of a failing
+burst of the kind reported.
 
 Post-process
 ~~~~~~~~~~~~
@@ -827,6 +840,7 @@ waits for the responses of every earlier record.
    * - 2-3
      - tag
      - the command's tag for DONE and FAILED, 0 for CANCELLED and ABORTED
+       (see below for a failed fetch)
    * - 4
      - status
      - 0 DONE, 1 FAILED, 2 CANCELLED, 3 ABORTED
@@ -837,12 +851,19 @@ waits for the responses of every earlier record.
      - reserved
      - 0
 
+The FAILED record of a command whose fetch failed takes its tag from the
+beat that holds bytes 2 and 3 of the slot. The tag is the command's tag
+when that beat arrived with OKAY and undefined when that beat failed. On
+the large build a slot is a single beat, so the tag of such a record is
+always undefined there.
+
 Ordering
 --------
 
-Commands retire in ring order. Load, store and matmul commands are
-dispatched in ring order, and the engine keeps every scratchpad range of a
-command ordered against the scratchpad ranges of older commands: a command
+Commands retire in ring order. Load, store, matmul and post-process
+commands are dispatched in ring order, and the engine keeps every
+scratchpad range of a command ordered against the scratchpad ranges of
+older commands of all four kinds: a command
 never reads scratchpad bytes before an older command's write to them has
 completed, and never writes bytes that an older command still has to read.
 Two commands whose scratchpad ranges overlap therefore behave as if run
@@ -894,10 +915,15 @@ released at these points.
 
 A matmul therefore computes with the A and B that were in the scratchpad
 when it was granted. A load into its A or B range that is queued right
-behind it starts its memory reads before the matmul's completion record,
-while the matmul drains and stores C. A load into B waits until the last
-pass of the matmul has loaded its weights, and a load into A until the last
-row has been launched. Channel vectors and C stay held through the drain,
+behind it issues its first AR before the AW of the matmul's completion
+record, while the matmul drains and stores C. A load into B waits until the
+last pass of the matmul has loaded its weights, and a load into A until the
+last row has been launched. The last pass loads its weights into the
+weight register that the third pass from the end used, so they can be
+loaded once the last row of that pass has been launched, and not before.
+In terms of ACTIVE, a load into B issues no AR before ACTIVE has counted
+every row of the matmul except those of its last two passes, in the tile
+order given under Design constants. Channel vectors and C stay held through the drain,
 so a post-process or store that reads C, or a load into the vectors, waits
 for the whole matmul.
 
@@ -907,8 +933,8 @@ value + added value. A wait compares against the value after both. Two
 commands never write the same semaphore in one cycle.
 
 Register reads and writes complete in the order the AXI4-Lite slave
-accepts them. An ABORT write is acted upon in the cycle after its write
-response.
+accepts them. An ABORT write is acted upon from the cycle after its write
+response handshake on, as given under Abort.
 
 Rates
 -----
@@ -1021,10 +1047,24 @@ Abort
 Writing CTRL.ABORT stops every engine at once: no new burst is issued, no
 new row enters the array, and queued work is dropped. Outstanding read
 beats and write responses are accepted until none is left, and the
-accumulator is released. Every command not yet retired, up to the
-RING_TAIL value at the abort, is then retired as ABORTED, INT_STATUS bit 9
-is set and STATUS.ABORTING clears. The engine is idle and ready for new
-commands at RING_HEAD. An abort while idle completes at once.
+accumulator is released. Every command not yet retired, fetched or not,
+from RING_HEAD up to the RING_TAIL value at the abort, is then retired as
+ABORTED, INT_STATUS bit 9 is set and STATUS.ABORTING clears. The engine is
+idle and ready for new commands at RING_HEAD.
+
+Let t be the cycle of the B handshake of the AXI4-Lite write that sets
+CTRL.ABORT. From cycle t+1 on, no ARVALID and no AWVALID rises on the AXI
+master for a new burst, except the AW of a completion record. An AR or AW
+whose VALID was already high in cycle t and that had not been accepted
+stays valid with its payload unchanged until it is accepted, as AXI4
+requires. Such a burst counts as issued before the abort: the data beats
+of a read are taken and discarded, and the W beats of a write are sent and
+its B response taken. STATUS.ABORTING stays 1 until every such burst has
+completed.
+
+An abort while idle has nothing to stop and retires the commands between
+RING_HEAD and RING_TAIL as ABORTED without delay. This holds also while
+ENABLE is 0, when those commands were never fetched.
 
 An abort during an error drain takes precedence: the younger commands are
 retired as ABORTED and the engine does not halt, unless a record write has
