@@ -116,13 +116,13 @@ AxilRequest write_request(uint32_t offset, uint32_t value, uint8_t strobe = 0xF)
 
 AxilRequest read_request(uint32_t offset) { return AxilRequest{false, offset}; }
 
-// every AR, and every AW other than a record's, issued after the cycle after the response
+// every AR, and every AW other than a record's, whose VALID came up after the response
 uint32_t late_bursts(Tb& tb, uint64_t response, std::string* listing) {
   uint32_t count = 0;
   for (const Transfer& transfer : tb.axi.transfers) {
     bool burst = transfer.kind == Transfer::kAr ||
                  (transfer.kind == Transfer::kAw && transfer.id != kIdRecord);
-    if (!burst || transfer.cycle <= response + 1) continue;
+    if (!burst || transfer.valid_cycle <= response) continue;
     if (count++ < 8)
       *listing += std::string(count > 1 ? ", " : "") +
                   (transfer.kind == Transfer::kAr ? "AR" : "AW") + " id " + hex(transfer.id) + " " +
@@ -306,7 +306,7 @@ JM_TEST(order_strided_bounding) {
   }
 }
 
-// no burst other than a record write starts later than the cycle after ABORT's response
+// no burst other than a record write comes up after the cycle of ABORT's response
 JM_TEST(abort_acted_cycle) {
   steady_memory(tb, 20);
   start_engine(tb, 6);
@@ -329,7 +329,7 @@ JM_TEST(abort_acted_cycle) {
             std::to_string(bursts_between(tb, write_start + 100, response + 1)) +
             " from the write to the cycle after its response");
     tb.check(before > 0, "no burst in the 100 cycles before the ABORT write, so the round checks nothing");
-    tb.check(late == 0, std::to_string(late) + " bursts issued after the cycle after ABORT's response (cycle " +
+    tb.check(late == 0, std::to_string(late) + " bursts came up after the cycle of ABORT's response (cycle " +
                             std::to_string(response) + "): " + late_listing);
     follow_records(tb, first, uint32_t(cmds.size()), false);
     tb.compare_with_model();
