@@ -159,8 +159,11 @@ class AxiMem {
   bool ar_waiting() const { return prev_ar_pending_; }
   bool aw_waiting() const { return prev_aw_pending_; }
   const AxiMasterOut& last_out() const { return prev_; }
-  // holds the ready or the responses of a channel of pause_channels low for this many cycles
-  void pause(int channel, uint32_t cycles) { pause_left_[channel] = cycles; }
+  // starts a pause now on the given channels, which must be in pause_channels
+  void pause(uint8_t channels, uint32_t cycles) {
+    for (int channel = 0; channel < 5; channel++)
+      if (channels >> channel & 1) pause_left_[channel] = cycles;
+  }
 
   SparseMem mem;
   AxiMemCfg cfg;

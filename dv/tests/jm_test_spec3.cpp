@@ -73,7 +73,7 @@ void abort_backpressure(Tb& tb) {
       if (waiting) break;
       tb.tick();
     }
-    tb.axi.pause(want_write ? 2 : 0, tb.random(4, 12));
+    tb.axi.pause(want_write ? kPauseAw : kPauseAr, tb.random(4, 12));
     tb.axi.transfers.clear();
     uint64_t response = write_abort(tb);
     tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(20000));
