@@ -69,7 +69,8 @@ void abort_backpressure(Tb& tb) {
     uint64_t start = tb.cycle;
     while (tb.cycle - start < 2000) {
       const AxiMasterOut& out = tb.axi.last_out();
-      bool waiting = want_write ? tb.axi.aw_waiting() && out.awid == kIdDmaWrite : tb.axi.ar_waiting();
+      bool waiting =
+          want_write ? tb.axi.aw_waiting() && out.awid == kIdDmaWrite : tb.axi.ar_waiting();
       if (waiting) break;
       tb.tick();
     }
@@ -100,8 +101,8 @@ void abort_backpressure(Tb& tb) {
                 std::to_string(transfer.cycle - response));
       }
     }
-    tb.check(late == 0, std::to_string(late) + " bursts came up after the cycle of ABORT's response (cycle " +
-                            std::to_string(response) + "): " + listing);
+    tb.check(late == 0, std::to_string(late) + " bursts came up after the cycle of ABORT's response " +
+                            "(cycle " + std::to_string(response) + "): " + listing);
     follow_records(tb, first, uint32_t(cmds.size()), false);
     tb.compare_with_model();
     tb.write_reg(reg::kIntStatus, 0x3FF);
