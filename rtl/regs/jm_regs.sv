@@ -196,7 +196,7 @@ module jm_regs
       write_error = 1'b0;
       REG_RING_BASE_LO, REG_RING_BASE_HI, REG_CQ_BASE_LO, REG_CQ_BASE_HI: write_error = enable_q;
       REG_RING_SIZE:
-      write_error = enable_q || (merged[4:0] < 5'(RING_LOG2_MIN)) ||
+      write_error = enable_q || (merged[31:5] != '0) || (merged[4:0] < 5'(RING_LOG2_MIN)) ||
           (merged[4:0] > 5'(RING_LOG2_MAX)) || cmd_regs_status.busy;
       REG_RING_HEAD: write_error = enable_q || cmd_regs_status.busy;
       default: write_error = !sem_hit_w;
