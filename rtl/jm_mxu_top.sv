@@ -88,6 +88,8 @@ module jm_mxu_top
   jm_regs_cmd_t regs_cmd_ctrl;
   jm_cmd_regs_t cmd_regs_status;
   logic feed_regs_row_launch;
+  logic regs_dma_hold;
+  logic axi_regs_waiting;
 
   // command fetch and completion writes
   logic cmd_axi_ar_valid;
@@ -251,6 +253,8 @@ module jm_mxu_top
       .s_axil_rready       (s_axil_rready),
       .regs_cmd_ctrl       (regs_cmd_ctrl),
       .cmd_regs_status     (cmd_regs_status),
+      .regs_dma_hold       (regs_dma_hold),
+      .axi_regs_waiting    (axi_regs_waiting),
       .feed_regs_row_launch(feed_regs_row_launch),
       .regs_top_irq        (irq)
   );
@@ -403,6 +407,7 @@ module jm_mxu_top
       .axi_dma_b_valid (axi_dma_b_valid),
       .axi_dma_b_ready (axi_dma_b_ready),
       .axi_dma_b       (axi_dma_b),
+      .axi_regs_waiting(axi_regs_waiting),
       .m_axi_awid      (m_axi_awid),
       .m_axi_awaddr    (m_axi_awaddr),
       .m_axi_awlen     (m_axi_awlen),
@@ -454,6 +459,7 @@ module jm_mxu_top
       .dma_seq_done_valid (dma_seq_done_valid),
       .dma_seq_done       (dma_seq_done),
       .cmd_eng_abort      (cmd_eng_abort),
+      .regs_dma_hold      (regs_dma_hold),
       .dma_cmd_idle       (dma_cmd_idle),
       .dma_sb_release     (dma_sb_release),
       .dma_axi_ar_valid   (dma_axi_ar_valid),

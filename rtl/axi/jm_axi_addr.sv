@@ -10,6 +10,7 @@ module jm_axi_addr
     input  logic room,
     output logic grant,
     output logic grant_dma,
+    output logic queued,
 
     input  logic         cmd_valid,
     output logic         cmd_ready,
@@ -76,6 +77,9 @@ module jm_axi_addr
       .out_ready(m_ready),
       .out_data (slice_out)
   );
+
+  // a granted request waits in the skid register behind the one shown
+  assign queued = !slice_ready;
 
   assign m_id = slice_out.id;
   assign m_addr = slice_out.request.addr;

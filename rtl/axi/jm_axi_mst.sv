@@ -40,6 +40,9 @@ module jm_axi_mst
     input  logic                   axi_dma_b_ready,
     output jm_axi_b_t              axi_dma_b,
 
+    // bursts requested or granted and not yet shown
+    output logic axi_regs_waiting,
+
     // memory master
     output logic [                  AXI_ID_W-1:0] m_axi_awid,
     output logic [                AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -103,6 +106,7 @@ module jm_axi_mst
   logic rd_room;
   logic ar_grant;
   logic ar_grant_dma;
+  logic ar_queued;
   logic [RD_COUNT_W-1:0] rd_count_q;
   logic rd_done;
 
@@ -117,6 +121,7 @@ module jm_axi_mst
       .room       (rd_room),
       .grant      (ar_grant),
       .grant_dma  (ar_grant_dma),
+      .queued     (ar_queued),
       .cmd_valid  (cmd_axi_ar_valid),
       .cmd_ready  (cmd_axi_ar_ready),
       .cmd_request(cmd_axi_ar),
@@ -197,6 +202,7 @@ module jm_axi_mst
   logic wr_room;
   logic aw_grant;
   logic aw_grant_dma;
+  logic aw_queued;
   logic [WR_COUNT_W-1:0] wr_count_q;
   logic wr_done;
   logic owner_push_ready;
@@ -212,6 +218,7 @@ module jm_axi_mst
       .room       (wr_room),
       .grant      (aw_grant),
       .grant_dma  (aw_grant_dma),
+      .queued     (aw_queued),
       .cmd_valid  (cmd_axi_aw_valid),
       .cmd_ready  (cmd_axi_aw_ready),
       .cmd_request(cmd_axi_aw),
@@ -228,6 +235,11 @@ module jm_axi_mst
       .m_valid    (m_axi_awvalid),
       .m_ready    (m_axi_awready)
   );
+
+  // Record and signal writes share the command port, so a waiting signal write is reported by
+  // the command processor.
+  assign axi_regs_waiting = cmd_axi_ar_valid || dma_axi_ar_valid || ar_queued || dma_axi_aw_valid ||
+      aw_queued;
 
   // write data follows the order of granted addresses
   logic owner_valid;

@@ -164,6 +164,7 @@ module jm_cmd
   logic [1:0] wr_rsp_resp;
   logic [AXI_ADDR_W-1:0] wr_rsp_addr;
   logic wr_busy;
+  logic wr_signal_queued;
   logic wr_rsp_ok;
   logic [RECORD_STAGE_W-1:0] wr_drop_count;
 
@@ -182,6 +183,7 @@ module jm_cmd
       .rsp_resp        (wr_rsp_resp),
       .rsp_addr        (wr_rsp_addr),
       .busy            (wr_busy),
+      .signal_queued   (wr_signal_queued),
       .cmd_axi_aw_valid(cmd_axi_aw_valid),
       .cmd_axi_aw_ready(cmd_axi_aw_ready),
       .cmd_axi_aw      (cmd_axi_aw),
@@ -246,6 +248,7 @@ module jm_cmd
       .wr_rsp_decerr    (wr_rsp_resp[0]),
       .wr_rsp_addr      (wr_rsp_addr),
       .wr_busy          (wr_busy),
+      .wr_signal_queued (wr_signal_queued),
       .cmd_eng_abort    (cmd_eng_abort),
       .dma_cmd_idle     (dma_cmd_idle),
       .seq_cmd_idle     (seq_cmd_idle),
@@ -322,8 +325,8 @@ module jm_cmd
   assign all_retired = (rq_count == '0) && !sig_busy_q;
   assign all_done = (pending_q == '0);
   assign fence_hold = fence_held_q && (rq_rd != fence_id_q);
-  assign can_issue = (ctl.state == CMD_RUN) && !ctl.stop && !ctl.abort_req && dec_valid &&
-      !rq_full && !sig_busy_q;
+  assign can_issue = (ctl.state == CMD_RUN) && !ctl.stop && !ctl.abort_req &&
+      !regs_cmd_ctrl.issue_hold && dec_valid && !rq_full && !sig_busy_q;
   assign wait_sem = sem[dec.sem];
   assign sem_port_write = regs_cmd_ctrl.sem_we && (regs_cmd_ctrl.sem_idx == dec.sem);
 

@@ -43,6 +43,7 @@ module jm_cmd_control
     input logic                         wr_rsp_decerr,
     input logic       [ AXI_ADDR_W-1:0] wr_rsp_addr,
     input logic                         wr_busy,
+    input logic                         wr_signal_queued,
 
     // engines and scoreboard
     output logic cmd_eng_abort,
@@ -93,7 +94,8 @@ module jm_cmd_control
   logic busy;
   logic take_clear;
 
-  assign fetch_run  = ctrl.enable && !halted_q && (state_q == CMD_RUN) && !stop_q && !abort_req_q;
+  assign fetch_run = ctrl.enable && !halted_q && (state_q == CMD_RUN) && !stop_q && !abort_req_q &&
+      !ctrl.issue_hold;
   assign take_clear = ctrl.clear_error && halted_q && (state_q == CMD_RUN);
 
   always_comb begin
@@ -334,16 +336,17 @@ module jm_cmd_control
       (state_q != CMD_RUN) || aborting_q || abort_req_q;
 
   always_comb begin
-    cmd_regs_status.busy      = busy;
-    cmd_regs_status.halted    = halted_q;
-    cmd_regs_status.aborting  = aborting_q || abort_req_q;
-    cmd_regs_status.head      = head_q;
-    cmd_regs_status.retired   = retired_q;
-    cmd_regs_status.err_cause = err_cause_q;
-    cmd_regs_status.err_index = err_index_q;
-    cmd_regs_status.err_addr  = err_addr_q;
-    cmd_regs_status.int_set   = int_set_q;
-    cmd_regs_status.sem       = sem_q;
+    cmd_regs_status.busy          = busy;
+    cmd_regs_status.halted        = halted_q;
+    cmd_regs_status.aborting      = aborting_q || abort_req_q;
+    cmd_regs_status.signal_queued = wr_signal_queued;
+    cmd_regs_status.head          = head_q;
+    cmd_regs_status.retired       = retired_q;
+    cmd_regs_status.err_cause     = err_cause_q;
+    cmd_regs_status.err_index     = err_index_q;
+    cmd_regs_status.err_addr      = err_addr_q;
+    cmd_regs_status.int_set       = int_set_q;
+    cmd_regs_status.sem           = sem_q;
   end
 
   always_comb begin

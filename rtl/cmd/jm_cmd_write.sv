@@ -20,6 +20,7 @@ module jm_cmd_write
     output logic [           1:0] rsp_resp,
     output logic [AXI_ADDR_W-1:0] rsp_addr,
     output logic                  busy,
+    output logic                  signal_queued,
 
     output logic                   cmd_axi_aw_valid,
     input  logic                   cmd_axi_aw_ready,
@@ -173,6 +174,20 @@ module jm_cmd_write
       .out_data (rsp_addr),
       .count    (addr_count)
   );
+
+  // signal write taken and not yet on the address channel, at most one is in flight
+  logic signal_queued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signal_queued_q <= 1'b0;
+    end else begin
+      signal_queued_q <= (signal_queued_q || (fire && req.signal)) &&
+          !(aw_fire && stage_head.beat.signal) && !stop;
+    end
+  end
+
+  assign signal_queued = signal_queued_q;
 
   assign axi_cmd_b_ready = 1'b1;
   assign rsp_valid = response;

@@ -22,6 +22,7 @@ module jm_dma
     output jm_done_t     dma_seq_done,
 
     input  logic cmd_eng_abort,
+    input  logic regs_dma_hold,
     output logic dma_cmd_idle,
 
     output jm_release_t [DMA_RELEASES-1:0] dma_sb_release,
@@ -196,6 +197,7 @@ module jm_dma
       .clk              (clk),
       .rst_n            (rst_n),
       .abort            (abort),
+      .hold             (regs_dma_hold),
       .job_valid        (engine_valid[ENGINE_RD]),
       .job_ready        (engine_ready[ENGINE_RD]),
       .job              (engine_job[ENGINE_RD]),
@@ -220,6 +222,7 @@ module jm_dma
       .clk                (clk),
       .rst_n              (rst_n),
       .abort              (abort),
+      .hold               (regs_dma_hold),
       .job_valid          (engine_valid[ENGINE_WR]),
       .job_ready          (engine_ready[ENGINE_WR]),
       .job                (engine_job[ENGINE_WR]),

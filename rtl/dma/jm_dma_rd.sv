@@ -7,6 +7,7 @@ module jm_dma_rd
     input logic clk,
     input logic rst_n,
     input logic abort,
+    input logic hold,
 
     input  logic        job_valid,
     output logic        job_ready,
@@ -115,8 +116,8 @@ module jm_dma_rd
   // burst issue, bursts of a failing or aborted descriptor are dropped
   assign discard = !burst.marker && (abort || (fail_valid && (fail_seq == burst.seq)));
   assign ar_free = !ar_valid_q || dma_axi_ar_ready;
-  assign issue = burst_valid && !burst.marker && !discard && !hold_issue && ar_free && meta_in_ready &&
-      addr_in_ready && (outstanding_q < OUT_CNT_W'(AXI_MAX_READS));
+  assign issue = burst_valid && !burst.marker && !discard && !hold_issue && !hold && ar_free &&
+      meta_in_ready && addr_in_ready && (outstanding_q < OUT_CNT_W'(AXI_MAX_READS));
 
   always_comb begin
     burst_ready = 1'b0;

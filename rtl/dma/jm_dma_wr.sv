@@ -7,6 +7,7 @@ module jm_dma_wr
     input logic clk,
     input logic rst_n,
     input logic abort,
+    input logic hold,
 
     input  logic        job_valid,
     output logic        job_ready,
@@ -378,6 +379,7 @@ module jm_dma_wr
       .clk             (clk),
       .rst_n           (rst_n),
       .abort           (abort),
+      .hold            (hold),
       .beat_valid      (beat_valid),
       .beat_ready      (beat_ready),
       .beat            (beat),

@@ -8,6 +8,7 @@ module jm_dma_wr_buf
     input logic clk,
     input logic rst_n,
     input logic abort,
+    input logic hold,
 
     input  logic                         beat_valid,
     output logic                         beat_ready,
@@ -150,11 +151,13 @@ module jm_dma_wr_buf
   end
 
   // address side, a failing or aborted descriptor sends nothing more
+  // A held slot waits rather than being skipped, because its descriptor may still complete
+  // before the abort reaches the engine.
   assign aw_meta = slot_meta_q[aw_ptr_q];
   assign aw_free = !aw_valid_q || dma_axi_aw_ready;
   assign aw_issue = !aw_meta.token && !abort && !(fail_valid && (fail_seq == aw_meta.seq));
   assign aw_step = full_q[aw_ptr_q] && track_in_ready &&
-      (!aw_issue || (aw_free && (outstanding_q < OUT_CNT_W'(AXI_MAX_WRITES))));
+      (!aw_issue || (aw_free && !hold && (outstanding_q < OUT_CNT_W'(AXI_MAX_WRITES))));
 
   always_comb begin
     track_in.response = aw_issue;

@@ -36,6 +36,10 @@ module jm_regs
     output jm_regs_cmd_t regs_cmd_ctrl,
     input  jm_cmd_regs_t cmd_regs_status,
 
+    // issue hold of an ABORT write
+    output logic regs_dma_hold,
+    input  logic axi_regs_waiting,
+
     // activity counter
     input logic feed_regs_row_launch,
 
@@ -99,12 +103,19 @@ module jm_regs
   logic b_valid_q;
   logic [1:0] b_resp_q;
   logic write_fire;
+  logic abort_write;
+  logic abort_pending;
+  logic abort_shown;
+  logic issue_hold_q;
 
   assign s_axil_awready = open_q && !aw_valid_q && !b_valid_q;
   assign s_axil_wready = open_q && !w_valid_q && !b_valid_q;
   assign s_axil_bvalid = b_valid_q;
   assign s_axil_bresp = b_resp_q;
-  assign write_fire = aw_valid_q && w_valid_q;
+  assign abort_write = (aw_addr_q == REG_CTRL) && w_strb_q[0] && w_data_q[CTRL_ABORT_BIT];
+  assign abort_pending = aw_valid_q && w_valid_q && abort_write;
+  assign abort_shown = issue_hold_q && !axi_regs_waiting && !cmd_regs_status.signal_queued;
+  assign write_fire = aw_valid_q && w_valid_q && (!abort_write || abort_shown);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,6 +292,20 @@ module jm_regs
     end
   end
 
+  // ABORT hold
+  // An ABORT write is taken only once the hold has stopped every requester and every burst
+  // granted before the hold is shown on the master, so that no new burst starts after its
+  // response. The hold then lasts until the command processor has finished the abort.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_hold_q <= 1'b0;
+    end else begin
+      issue_hold_q <= abort_pending || (issue_hold_q && (abort_q || cmd_regs_status.aborting));
+    end
+  end
+
+  assign regs_dma_hold = issue_hold_q;
+
   // interrupt status, a set wins over a clear in the same cycle
   logic [INT_W-1:0] int_clear;
   logic irq_q;
@@ -332,10 +357,10 @@ module jm_regs
   logic [31:0] cycles_hi_q;
   logic [31:0] active_hi_q;
 
-  // A read is held off in the cycle in which a taken write updates the registers and in the
-  // cycle after, when SEM and RING_HEAD land in the command processor, so that it returns the
-  // written value.
-  assign s_axil_arready = open_q && !r_valid_q && !write_fire && !write_fire_q;
+  // A read is held off while a taken write waits, in the cycle in which it updates the registers
+  // and in the cycle after, when SEM and RING_HEAD land in the command processor, so that it
+  // returns the written value.
+  assign s_axil_arready = open_q && !r_valid_q && !(aw_valid_q && w_valid_q) && !write_fire_q;
   assign s_axil_rvalid = r_valid_q;
   assign s_axil_rdata = r_data_q;
   assign s_axil_rresp = r_resp_q;
@@ -420,6 +445,7 @@ module jm_regs
     regs_cmd_ctrl.enable      = enable_q;
     regs_cmd_ctrl.abort       = abort_q;
     regs_cmd_ctrl.clear_error = clear_error_q;
+    regs_cmd_ctrl.issue_hold  = issue_hold_q;
     regs_cmd_ctrl.ring_base   = {ring_base_hi_q, ring_base_lo_q, 6'd0};
     regs_cmd_ctrl.ring_log2   = ring_log2_q;
     regs_cmd_ctrl.cq_base     = {cq_base_hi_q, cq_base_lo_q, 3'd0};

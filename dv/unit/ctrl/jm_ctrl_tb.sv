@@ -144,6 +144,9 @@ module jm_ctrl_tb
   logic [jm_cmd_pkg::RETIRE_DEPTH-1:0] sb_cmd_granted;
   logic sb_cmd_idle;
 
+  logic regs_dma_hold;
+  logic axi_regs_waiting;
+
   assign feed_regs_row_launch = 1'b0;
 
   jm_regs #(
@@ -172,6 +175,8 @@ module jm_ctrl_tb
       .s_axil_rready       (s_axil_rready),
       .regs_cmd_ctrl       (regs_cmd_ctrl),
       .cmd_regs_status     (cmd_regs_status),
+      .regs_dma_hold       (regs_dma_hold),
+      .axi_regs_waiting    (axi_regs_waiting),
       .feed_regs_row_launch(feed_regs_row_launch),
       .regs_top_irq        (irq)
   );
@@ -298,6 +303,7 @@ module jm_ctrl_tb
       .dma_axi_w_valid (dma_axi_w_valid),
       .dma_axi_w_ready (dma_axi_w_ready),
       .dma_axi_w       (dma_axi_w),
+      .axi_regs_waiting(axi_regs_waiting),
       .axi_dma_b_valid (axi_dma_b_valid),
       .axi_dma_b_ready (axi_dma_b_ready),
       .axi_dma_b       (axi_dma_b),
@@ -381,6 +387,7 @@ module jm_ctrl_tb
       .dma_cmd_done_valid(dma_cmd_done_valid),
       .dma_cmd_done      (dma_cmd_done),
       .cmd_eng_abort     (cmd_eng_abort),
+      .regs_dma_hold     (regs_dma_hold),
       .dma_cmd_idle      (dma_cmd_idle),
       .dma_axi_ar_valid  (dma_axi_ar_valid),
       .dma_axi_ar_ready  (dma_axi_ar_ready),

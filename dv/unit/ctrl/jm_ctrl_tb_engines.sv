@@ -12,6 +12,7 @@ module jm_ctrl_tb_dma
     output logic         dma_cmd_done_valid,
     output jm_done_t     dma_cmd_done,
     input  logic         cmd_eng_abort,
+    input  logic         regs_dma_hold,
     output logic         dma_cmd_idle,
 
     output logic                   dma_axi_ar_valid,
@@ -93,7 +94,8 @@ module jm_ctrl_tb_dma
       case (state)
         S_IDLE: begin
           aborted = 1'b0;
-          cmd_dma_desc_ready <= ($urandom_range(3) != 0);
+          // no new job under the hold of an ABORT write, whose response waits for its bursts
+          cmd_dma_desc_ready <= ($urandom_range(3) != 0) && !regs_dma_hold;
           if (cmd_dma_desc_valid && cmd_dma_desc_ready) begin
             cmd_dma_desc_ready <= 1'b0;
             job = cmd_dma_desc;

@@ -179,6 +179,7 @@ module tb_dma
       .dma_seq_done_valid (seq_done_valid),
       .dma_seq_done       (seq_done),
       .cmd_eng_abort      (engine_abort),
+      .regs_dma_hold      (engine_abort),
       .dma_cmd_idle       (idle),
       .dma_sb_release     (dma_sb_release),
       .dma_axi_ar_valid   (ar_valid),

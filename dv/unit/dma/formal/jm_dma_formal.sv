@@ -94,6 +94,7 @@ module jm_dma_formal (
       .dma_seq_done_valid (seq_done_valid),
       .dma_seq_done       (seq_done),
       .cmd_eng_abort      (abort_q),
+      .regs_dma_hold      (1'b0),
       .dma_cmd_idle       (idle),
       .dma_axi_ar_valid   (),
       .dma_axi_ar_ready   (1'b0),

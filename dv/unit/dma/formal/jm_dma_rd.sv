@@ -7,6 +7,7 @@ module jm_dma_rd
     input logic clk,
     input logic rst_n,
     input logic abort,
+    input logic hold,
 
     input  logic        job_valid,
     output logic        job_ready,
