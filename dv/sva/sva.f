@@ -13,3 +13,5 @@ dv/sva/jm_acc_abort_chk.sv
 dv/sva/jm_acc_abort_bind.sv
 -f dv/sva/sfu.f
 -f dv/sva/release.f
+dv/sva/jm_abort_chk.sv
+dv/sva/jm_abort_bind.sv
