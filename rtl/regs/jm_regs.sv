@@ -103,6 +103,7 @@ module jm_regs
   logic b_valid_q;
   logic [1:0] b_resp_q;
   logic write_fire;
+  logic write_take;
   logic abort_write;
   logic abort_pending;
   logic abort_shown;
@@ -112,10 +113,11 @@ module jm_regs
   assign s_axil_wready = open_q && !w_valid_q && !b_valid_q;
   assign s_axil_bvalid = b_valid_q;
   assign s_axil_bresp = b_resp_q;
+  assign write_fire = aw_valid_q && w_valid_q;
   assign abort_write = (aw_addr_q == REG_CTRL) && w_strb_q[0] && w_data_q[CTRL_ABORT_BIT];
-  assign abort_pending = aw_valid_q && w_valid_q && abort_write;
+  assign abort_pending = write_fire && abort_write;
   assign abort_shown = issue_hold_q && !axi_regs_waiting && !cmd_regs_status.signal_queued;
-  assign write_fire = aw_valid_q && w_valid_q && (!abort_write || abort_shown);
+  assign write_take = write_fire && (!abort_write || abort_shown);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,14 +130,14 @@ module jm_regs
       if (s_axil_awvalid && s_axil_awready) begin
         aw_valid_q <= 1'b1;
         aw_addr_q  <= s_axil_awaddr;
-      end else if (write_fire) begin
+      end else if (write_take) begin
         aw_valid_q <= 1'b0;
       end
       if (s_axil_wvalid && s_axil_wready) begin
         w_valid_q <= 1'b1;
         w_data_q  <= s_axil_wdata;
         w_strb_q  <= s_axil_wstrb;
-      end else if (write_fire) begin
+      end else if (write_take) begin
         w_valid_q <= 1'b0;
       end
     end
@@ -207,8 +209,8 @@ module jm_regs
       write_error = 1'b0;
       REG_RING_BASE_LO, REG_RING_BASE_HI, REG_CQ_BASE_LO, REG_CQ_BASE_HI: write_error = enable_q;
       REG_RING_SIZE:
-      write_error = enable_q || (merged[31:5] != '0) || (merged[4:0] < 5'(RING_LOG2_MIN)) ||
-          (merged[4:0] > 5'(RING_LOG2_MAX)) || cmd_regs_status.busy;
+      write_error = enable_q || (merged[4:0] < 5'(RING_LOG2_MIN)) ||
+          (merged[4:0] > 5'(RING_LOG2_MAX)) || cmd_regs_status.busy || (merged[31:5] != '0);
       REG_RING_HEAD: write_error = enable_q || cmd_regs_status.busy;
       default: write_error = !sem_hit_w;
     endcase
@@ -245,11 +247,11 @@ module jm_regs
       if (s_axil_bvalid && s_axil_bready) begin
         b_valid_q <= 1'b0;
       end
-      if (write_fire) begin
+      if (write_take) begin
         b_valid_q <= 1'b1;
         b_resp_q  <= write_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end
-      if (write_fire && !write_error) begin
+      if (write_take && !write_error) begin
         case (aw_addr_q)
           REG_CTRL: begin
             if (w_strb_q[0]) begin
@@ -310,7 +312,7 @@ module jm_regs
   logic [INT_W-1:0] int_clear;
   logic irq_q;
 
-  assign int_clear = (write_fire && (aw_addr_q == REG_INT_STATUS)) ?
+  assign int_clear = (write_take && (aw_addr_q == REG_INT_STATUS)) ?
       (w_data_q[INT_W-1:0] & strb_bits) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -357,10 +359,10 @@ module jm_regs
   logic [31:0] cycles_hi_q;
   logic [31:0] active_hi_q;
 
-  // A read is held off while a taken write waits, in the cycle in which it updates the registers
-  // and in the cycle after, when SEM and RING_HEAD land in the command processor, so that it
-  // returns the written value.
-  assign s_axil_arready = open_q && !r_valid_q && !(aw_valid_q && w_valid_q) && !write_fire_q;
+  // A read is held off while a taken write waits or updates the registers and in the cycle
+  // after, when SEM and RING_HEAD land in the command processor, so that it returns the written
+  // value.
+  assign s_axil_arready = open_q && !r_valid_q && !write_fire && !write_fire_q;
   assign s_axil_rvalid = r_valid_q;
   assign s_axil_rdata = r_data_q;
   assign s_axil_rresp = r_resp_q;
