@@ -99,8 +99,8 @@ edge. A read burst is outstanding from its AR handshake until the edge that
 takes its last R beat, and a write burst from its AW handshake until the
 edge that takes its B response. A burst that ends on an edge no longer
 counts after it, so a new burst may be accepted on that edge at the limit.
-Write data is sent in the order of the AW handshakes. The engine needs responses in order
-only per ID. It uses these IDs:
+Write data is sent in the order of the AW handshakes. The engine needs
+responses in order only per ID. It uses these IDs:
 
 .. list-table::
    :header-rows: 1
@@ -863,9 +863,9 @@ Ordering
 Commands retire in ring order. Load, store, matmul and post-process
 commands are dispatched in ring order, and the engine keeps every
 scratchpad range of a command ordered against the scratchpad ranges of
-older commands of all four kinds: a command
-never reads scratchpad bytes before an older command's write to them has
-completed, and never writes bytes that an older command still has to read.
+older commands of all four kinds: a command never reads scratchpad bytes
+before an older command's write to them has completed, and never writes
+bytes that an older command still has to read.
 Two commands whose scratchpad ranges overlap therefore behave as if run
 one after the other in ring order.
 
@@ -923,9 +923,9 @@ weight register that the third pass from the end used, so they can be
 loaded once the last row of that pass has been launched, and not before.
 In terms of ACTIVE, a load into B issues no AR before ACTIVE has counted
 every row of the matmul except those of its last two passes, in the tile
-order given under Design constants. Channel vectors and C stay held through the drain,
-so a post-process or store that reads C, or a load into the vectors, waits
-for the whole matmul.
+order given under Design constants. Channel vectors and C stay held
+through the drain, so a post-process or store that reads C, or a load into
+the vectors, waits for the whole matmul.
 
 A RING_TAIL write while commands run only adds commands. A software write
 to SEMi in the same cycle as a semaphore signal's add gives SEMi = written
