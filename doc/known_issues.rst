@@ -1,10 +1,9 @@
 Known issues
 ============
 
-Two top-level tests fail, ``dma_load_beside_matmul`` on the large build and
-``abort_acted_cycle`` on the small build. Both are listed with their build
-in ``dv/tests/known_failures.txt``, so ``make test-top`` and ``make
-test-top-large`` report them as known failures. Every figure below names
+One top-level test fails, ``dma_load_beside_matmul`` on the large build.
+It is listed with its build in ``dv/tests/known_failures.txt``, so ``make
+test-top-large`` reports it as a known failure. Every figure below names
 the make target that measured it and, where it was recorded, the commit.
 
 Features not built
@@ -92,19 +91,6 @@ The stimulus of each test is in ``dv/tests/README.rst`` (Test plan).
        beside the feeder at 0.825 lines per cycle, the rest at 1.0),
        which was not run. The figures come from monitors bound into ``jm_spad``
        and ``jm_cmd_retire`` for one run, which are not kept.
-   * - ``abort_acted_cycle``, small build, seed 1511
-     - Two to four more bursts (ID 0x4 reads, ID 0xC writes) are accepted
-       in the second and third cycles after the write response of ABORT,
-       in two of the three rounds with seed 1511 and in every round with
-       seeds 7 and 8. None comes later.
-     - ``make top-small-abort_acted_cycle`` at 361398b, seeds 7 and 8 with
-       ``build/top-small/jm_top_tb --test abort_acted_cycle --seed N``
-     - The interface specification (Ordering, and Abort) acts upon ABORT
-       in the cycle after its write response and starts no burst from
-       then on. Every command still retires DONE or ABORTED, nothing is
-       outstanding afterwards, ACTIVE stops and the memory matches the
-       model. Either the engine must stop issuing two cycles earlier, or
-       the specification must name the third cycle after the response.
 
 Targets missed
 --------------
@@ -595,6 +581,20 @@ Limits of the verification
      - Limit
      - Measured by
      - Reason
+   * - Outstanding count on an edge at the limit
+     - The rule lets a burst be accepted on the edge on which another
+       ends at the limit of 64 reads or 32 writes. The design never did
+       so in ``cover_reads_writes_at_limit``, which counts such edges
+       (0 of each).
+     - ``make top-small-cover_reads_writes_at_limit`` at 835e2b0
+     - The memory model checks the count after every edge, so a design
+       that used the allowance would be checked, but no test forces it.
+   * - RING_SIZE bits in a disabled byte
+     - No test writes RING_SIZE with a bit set only in a byte whose
+       WSTRB bit is 0. The specification takes the value after the byte
+       enables, and the model does the same.
+     - ``ring_size_high_bits`` (reading of the test)
+     - Every case of the test sets its high bit in an enabled byte.
    * - Scoreboard proofs
      - The live and stall proofs are complete for tables of 3 and 2
        entries, not for the 26 of the top level, where only age_top and
@@ -866,71 +866,3 @@ The 38 lines unhit in both builds, counted at 36187e2, are these.
 The lines of colred are below 90% on both builds (53 of 61, 86.9%, in
 ``make coverage`` at 1bbf03b), and the whole figure carries them.
 
-Specification points decided by the model
------------------------------------------
-
-The reference model (``dv/model/jm_model.cpp``, ``jm_model_cvt.cpp`` and
-``jm_model_pp.cpp``) takes the choice below where the specification is
-silent or open, and the tests avoid the cases where that choice would
-decide a result.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Point
-     - Choice of the model
-   * - INT8 saturation below -128, where the text gives the largest finite
-       value with the sign of the value (-127)
-     - -128 (0x80), as in DR-7, so that saturation stays monotonic
-       (-128.4 rounds to -128)
-   * - Sign of the infinity for an E5M2 or BF16 overflow in NaN mode
-     - The sign of the value
-   * - Function codes 8 to 15
-     - FIELD
-   * - A row sum with a NaN, where the text gives the canonical NaN for
-       the maximum only
-     - 0x7FC00000, as for the FP32 accumulation
-   * - Accuracy of the reciprocal used by normalize
-     - Not stated. The softmax bound assumes 2 ULP.
-   * - Order of post-process commands against loads, stores and matmuls
-     - Ring order. The tests store a post-process result only after the
-       command and read a matmul's C only after it.
-   * - C rows or batches that overlap
-     - Bytes written more than once are undefined.
-   * - The cause when both an operand read and a C write of one matmul
-       would fail
-     - The read. The sequencer reports the first failing request of its
-       own DMA queue, which depends on timing, so the tests fail at most
-       one of the two.
-   * - Bursts outstanding on an edge where one burst ends and another
-       starts
-     - The limits of 64 reads and 32 writes apply to the count after the
-       edge.
-   * - A source beat of a post-process
-     - L source values, as for the drain, so an FP32 row of n values is
-       ceil(n/L) beats.
-   * - The earliest load of the last weight tile of a matmul, as seen at
-       the ports
-     - After the last row of the third pass from the end of the last tile
-       is launched. The tests take ACTIVE at that point as the earliest
-       release of B.
-   * - A load that "starts its memory reads before the matmul's completion
-       record"
-     - Its first AR comes before the AW of the matmul's record.
-   * - The tag of the FAILED record of a command whose fetch failed
-     - The command's tag when the beat with bytes 2 and 3 arrived with
-       OKAY, otherwise not compared
-   * - ENABLE set from 0 to 1 while commands fetched before it was cleared
-       still wait
-     - Every command runs once (``clear_error_running``, and the design
-       agrees).
-   * - ABORT written while ENABLE is 0 with commands that were never
-       fetched
-     - They retire as ABORTED (``abort_pending_and_tail``, and the design
-       agrees).
-   * - A RING_SIZE write with bits above [4:0] set
-     - SLVERR. No test writes such a value, and the design checks bits
-       [4:0] only and answers OKAY.
-   * - A matmul operand, scale or vector address with bits set above the
-       scratchpad size
-     - RANGE. No test gives such an address.
