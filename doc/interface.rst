@@ -246,7 +246,10 @@ marked "disabled and not busy only" do so also while STATUS.BUSY is 1.
      - RING_SIZE
      - RW, disabled and not busy only
      - 1
-     - [4:0] log2 of the number of ring slots, 1 to 16 (other values return SLVERR)
+     - [4:0] log2 of the number of ring slots, 1 to 16. A write whose value
+       after the byte enables lies outside 1 to 16, as does every value with
+       a bit set above [4:0], returns SLVERR and changes neither RING_SIZE
+       nor RING_HEAD and RING_TAIL
    * - 0x02C
      - RING_HEAD
      - RW, disabled and not busy only
@@ -907,8 +910,8 @@ value + added value. A wait compares against the value after both. Two
 commands never write the same semaphore in one cycle.
 
 Register reads and writes complete in the order the AXI4-Lite slave
-accepts them. An ABORT write is acted upon in the cycle after its write
-response.
+accepts them. An ABORT write is acted upon from the cycle after its write
+response handshake on, as given under Abort.
 
 Rates
 -----
@@ -1021,15 +1024,40 @@ Abort
 Writing CTRL.ABORT stops every engine at once: no new burst is issued, no
 new row enters the array, and queued work is dropped. Outstanding read
 beats and write responses are accepted until none is left, and the
-accumulator is released. Every command not yet retired, up to the
-RING_TAIL value at the abort, is then retired as ABORTED, INT_STATUS bit 9
-is set and STATUS.ABORTING clears. The engine is idle and ready for new
-commands at RING_HEAD. An abort while idle completes at once.
+accumulator is released. Every command not yet retired, fetched or not,
+from RING_HEAD up to the RING_TAIL value at the abort, is then retired as
+ABORTED, INT_STATUS bit 9 is set and STATUS.ABORTING clears. The engine is
+idle and ready for new commands at RING_HEAD.
+
+Let t be the cycle of the B handshake of the AXI4-Lite write that sets
+CTRL.ABORT. From cycle t+1 on, no ARVALID and no AWVALID rises on the AXI
+master for a new burst, except the AW of a completion record. An AR or AW
+whose VALID was already high in cycle t and that had not been accepted
+stays valid with its payload unchanged until it is accepted, as AXI4
+requires. Such a burst counts as issued before the abort: the data beats
+of a read are taken and discarded, and the W beats of a write are sent and
+its B response taken. STATUS.ABORTING stays 1 until every such burst has
+completed.
+
+An abort while idle has nothing to stop and retires the commands between
+RING_HEAD and RING_TAIL as ABORTED without delay. This holds also while
+ENABLE is 0, when those commands were never fetched.
 
 An abort during an error drain takes precedence: the younger commands are
 retired as ABORTED and the engine does not halt, unless a record write has
 failed. An abort while halted retires every command up to RING_TAIL as
 ABORTED and leaves HALTED set until CLEAR_ERROR.
+
+The write response of an ABORT write is returned only when the engine can
+keep the rule above. From the cycle after the slave has taken the address
+and data of the write, fetch, semaphore signal writes and both DMA engines
+start no new burst. The response follows once every burst that they had
+already handed to the AXI master is presented on it. This takes up to three
+AR handshakes and up to three AW handshakes, and also the handshakes and B
+responses of any record writes queued ahead of a semaphore signal write.
+While ARREADY or AWREADY is held low the response therefore waits, and no
+register read is accepted until it has been given. With nothing waiting,
+the response comes one cycle later than that of any other register write.
 
 Numerics
 --------

@@ -187,10 +187,12 @@ The drain holds ``cmd_eng_abort`` until the DMA and the sequencer report idle, a
 
 An abort takes the same drain at once, without waiting for older commands, and sweeps with ABORTED records.
 
+The register slave (``jm_regs``) lets an ABORT write land only when no burst is waiting to be presented on the AXI master. From the cycle after it holds both the address and the data of the write, it asserts ``issue_hold`` in ``jm_regs_cmd_t`` and ``regs_dma_hold`` to the DMA. The hold stops fetch and command issue, so no signal write starts, and stalls both DMA engines at their burst issue. The AXI master sets ``axi_regs_waiting`` while fetch or the DMA presents a request on its ports or a granted request waits in the skid register of either address channel, and ``jm_cmd_write`` sets ``signal_queued`` in ``jm_cmd_regs_t`` while a signal write is in its stage. Records are left out, because they may still be written. In the first cycle with the hold asserted and neither flag set, the write is taken into the registers, and it lands in the next cycle with its response and the abort strobe. Every burst granted before the hold is then on the bus or accepted, and no new one can reach the bus. The hold stays asserted until STATUS.ABORTING has fallen, so nothing is issued between the response and the drain that the abort strobe starts. ``jm_abort_chk``, bound to ``jm_mxu_top``, asserts that from the cycle after the response handshake of an ABORT write until STATUS.ABORTING falls no AR and no AW other than a record's comes up on the master, either with a rising VALID or behind an accepted burst.
+
 Verification
 ------------
 
-``make test-ctrl`` runs ``jm_ctrl_tb`` for both builds and three seeds each. The testbench connects the registers, the command processor, the scoreboard and the AXI master to a memory model, a DMA stand-in and two engine stand-ins, which run at the same time with random delays. It computes the scratchpad ranges of every command it writes from the command fields and checks at every engine handshake that no older, unfinished command has a conflicting range. At every engine handshake it also checks that RING_HEAD has reached the latest fence written before the command. ``jm_cmd_chk`` asserts that a descriptor reaches its engine only while its id is granted and that records are issued in ring order. ``jm_regs_chk`` asserts the AXI4-Lite rules of the register port: no ready and no response in reset or in the first cycle after it, responses held until taken, one read and one write at a time, a write response only after both the address and the data of its write, only OKAY and SLVERR, and no read taken behind a write until the write has landed. A write lands in the first cycle of its response, in which SEMi and RING_HEAD writes reach the command processor, and they show in its status from the cycle after. The checker asserts that every write strobe to the command processor (RING_TAIL, RING_HEAD, SEMi, ABORT and CLEAR_ERROR) comes in that cycle, and that no read is taken in it, whatever register was written.
+``make test-ctrl`` runs ``jm_ctrl_tb`` for both builds and three seeds each. The testbench connects the registers, the command processor, the scoreboard and the AXI master to a memory model, a DMA stand-in and two engine stand-ins, which run at the same time with random delays. The DMA stand-in takes no descriptor while ``regs_dma_hold`` is asserted. It computes the scratchpad ranges of every command it writes from the command fields and checks at every engine handshake that no older, unfinished command has a conflicting range. At every engine handshake it also checks that RING_HEAD has reached the latest fence written before the command. ``jm_cmd_chk`` asserts that a descriptor reaches its engine only while its id is granted and that records are issued in ring order. ``jm_regs_chk`` asserts the AXI4-Lite rules of the register port: no ready and no response in reset or in the first cycle after it, responses held until taken, one read and one write at a time, a write response only after both the address and the data of its write, only OKAY and SLVERR, and no read taken behind a write until the write has landed. A write lands in the first cycle of its response, in which SEMi and RING_HEAD writes reach the command processor, and they show in its status from the cycle after. The checker asserts that every write strobe to the command processor (RING_TAIL, RING_HEAD, SEMi, ABORT and CLEAR_ERROR) comes in that cycle, and that no read is taken in it, whatever register was written.
 
 .. list-table::
    :header-rows: 1

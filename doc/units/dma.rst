@@ -108,6 +108,8 @@ Abort
 
 While ``cmd_eng_abort`` is 1 both queues are emptied, descriptors offered on either queue are accepted and dropped (``ready`` is 1), no new AR or AW is issued, and no done is reported. Descriptors already in an engine are walked without issuing bursts. Outstanding read beats are accepted and discarded, W beats of every accepted AW are sent, and write responses are accepted, until nothing is outstanding. ``dma_cmd_idle`` is 1 only when both queues and both engines are empty and no burst is outstanding, and the abort must be held until it is 1.
 
+``regs_dma_hold`` comes from the register slave, which asserts it from the cycle after it has taken an ABORT write until the abort has finished, and therefore some cycles before ``cmd_eng_abort``. While it is 1 the read engine issues no AR and the write buffer sends no AW. The next burst waits in the address generator or in its buffer slot instead of being skipped, because its descriptor may still complete before ``cmd_eng_abort`` arrives. A burst already in the AR or AW register stays there until the master takes it.
+
 Rates
 -----
 
