@@ -1088,6 +1088,17 @@ retired as ABORTED and the engine does not halt, unless a record write has
 failed. An abort while halted retires every command up to RING_TAIL as
 ABORTED and leaves HALTED set until CLEAR_ERROR.
 
+The write response of an ABORT write is returned only when the engine can
+keep the rule above. From the cycle after the slave has taken the address
+and data of the write, fetch, semaphore signal writes and both DMA engines
+start no new burst. The response follows once every burst that they had
+already handed to the AXI master is presented on it. This takes up to three
+AR handshakes and up to three AW handshakes, and also the handshakes and B
+responses of any record writes queued ahead of a semaphore signal write.
+While ARREADY or AWREADY is held low the response therefore waits, and no
+register read is accepted until it has been given. With nothing waiting,
+the response comes one cycle later than that of any other register write.
+
 Numerics
 --------
 
