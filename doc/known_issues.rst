@@ -297,6 +297,14 @@ carries the 0.52 ns port delays on every port.
      - ``make synth`` at 3c2caa6
      - An OKAY response frees its slot in the cycle it arrives, which one
        record per cycle with four outstanding needs.
+   * - The ABORT hold added paths through ``jm_regs``, ``jm_axi_mst``,
+       ``jm_cmd`` and ``jm_dma`` that ``make synth`` has not timed.
+     - Worst slacks of 0.762 ns (regs), 0.863 ns (axi_mst), 0.471 ns
+       (cmd), 0.741 ns (dma_rd) and 0.746 ns (dma_wr_buf), and at least
+       0.720 ns on every path through the new signals
+     - ``make pnr-synth-<row>`` at b00e2e2 with OpenSTA and the project
+       SDC, no wires
+     - ``make synth`` of the tops was not run after the change.
    * - Registered copies of the B scale valid and bank bits in
        ``jm_colred`` (``doc/units/array.rst``, Column reduction)
      - 2,062 flops in the large build and 514 in the small build, where
@@ -393,6 +401,15 @@ Limits of the design
      - Figure
      - Measured by
      - Reason
+   * - The write response of an ABORT write waits until every burst that
+       fetch, signal writes and the DMA engines had handed to the AXI
+       master is presented, and register reads wait behind it.
+     - Up to three address handshakes on each channel under ARREADY or
+       AWREADY backpressure, and one cycle more than any other register
+       write with nothing waiting
+     - ``doc/interface.rst`` (Abort), ``make top-small-abort_acted_cycle_backpressure``
+     - No new burst may come up after the response, and a burst that a
+       requester has already counted cannot be withdrawn.
    * - At most eight commands are issued and not yet retired, so only
        seven younger commands can run beside a long command at the head of
        the ring.
