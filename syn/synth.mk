@@ -34,6 +34,20 @@ syn_params_acc_slice_large := BUILD jm_pkg::JM_BUILD_LARGE
 syn_design_acc_slice_small := jm_acc_slice
 syn_params_acc_slice_small := BUILD jm_pkg::JM_BUILD_SMALL
 
+# Instances whose parameters give another circuit have a netlist and a module of their
+# own, and the tops pick it by the parameter. Columns 8 to 15 of the small reduction are
+# the upper halves of folded pairs, and the large array's PEs of rows 16 to 31 and 48 to
+# 63 add their FP4 sums into the second FP4 lane.
+SYN_UNITS += colred_col_small_upper pe_fp4_lane1
+syn_design_colred_col_small_upper := jm_colred_col
+syn_params_colred_col_small_upper := BUILD jm_pkg::JM_BUILD_SMALL COL 8
+syn_module_colred_col_small_upper := jm_colred_col_upper
+syn_select_colred_col_small_upper := COL 8 15
+syn_design_pe_fp4_lane1 := jm_pe
+syn_params_pe_fp4_lane1 := FP4_LANE 1
+syn_module_pe_fp4_lane1 := jm_pe_fp4_lane1
+syn_select_pe_fp4_lane1 := FP4_LANE 1 1
+
 SYN_UNITS += cordic_stage sfu_lane sb
 syn_design_cordic_stage := jm_sfu_stage
 syn_params_cordic_stage := ITERATION 1
@@ -93,9 +107,11 @@ SYN_ABC_AREA := feed_tpose_large feed_tpose_small feed_wtcol_large feed_wtcol_sm
 # the post-processor map their submodules one at a time too
 SYN_KEEP := $(SYN_TOPS) sfu_lane feed_small feed_large vpu_small vpu_large
 
-syn_blocks_top_large := pe:jm_pe colred_col_large:jm_colred_col acc_slice_large:jm_acc_slice \
-	feed_tpose_large:jm_feed_tpose feed_wtcol_large:jm_feed_wtcol vpu_large:jm_vpu
-syn_blocks_top_small := pe:jm_pe colred_col_small:jm_colred_col acc_slice_small:jm_acc_slice \
+syn_blocks_top_large := pe:jm_pe pe_fp4_lane1:jm_pe_fp4_lane1 colred_col_large:jm_colred_col \
+	acc_slice_large:jm_acc_slice feed_tpose_large:jm_feed_tpose feed_wtcol_large:jm_feed_wtcol \
+	vpu_large:jm_vpu
+syn_blocks_top_small := pe:jm_pe colred_col_small:jm_colred_col \
+	colred_col_small_upper:jm_colred_col_upper acc_slice_small:jm_acc_slice \
 	feed_tpose_small:jm_feed_tpose feed_wtcol_small:jm_feed_wtcol vpu_small:jm_vpu
 syn_design_top_large := jm_mxu_top
 syn_params_top_large := BUILD jm_pkg::JM_BUILD_LARGE
@@ -104,6 +120,11 @@ syn_params_top_small := BUILD jm_pkg::JM_BUILD_SMALL
 
 syn_block_units = $(foreach block,$(syn_blocks_$(1)),$(word 1,$(subst :, ,$(block))))
 syn_block_designs = $(foreach block,$(syn_blocks_$(1)),$(word 2,$(subst :, ,$(block))))
+syn_space := $(subst ,, )
+syn_module = $(or $(syn_module_$(1)),$(syn_design_$(1)))
+syn_block_rtl = $(sort $(foreach unit,$(call syn_block_units,$(1)),$(syn_design_$(unit))))
+syn_variants = $(foreach unit,$(call syn_block_units,$(1)),$(if $(syn_select_$(unit)),--variant \
+	$(syn_design_$(unit))=$(syn_module_$(unit)):$(subst $(syn_space),:,$(syn_select_$(unit)))))
 
 .PHONY: synth
 
@@ -122,7 +143,7 @@ syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(MAKE) -f $(FLOW
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) JM_VARIANT=$(1) \
 	VERILOG_FILES="$(addprefix $(CURDIR)/,$(SYN_VERILOG_FILES))" \
 	JM_DESIGN=$(syn_design_$(1)) JM_PARAMS="$(syn_params_$(1))" \
-	JM_BLACKBOXES="$(call syn_block_designs,$(1))" \
+	JM_BLACKBOXES="$(call syn_block_rtl,$(1))" \
 	JM_KEEP_UNITS=$(if $(filter $(1),$(SYN_KEEP)),1,0) \
 	ABC_AREA=$(if $(filter $(1),$(SYN_ABC_AREA)),1,0) $(SYN_RESULTS)/$(1)/1_2_yosys.v
 
@@ -131,11 +152,12 @@ syn_netlist_rule = \
 	echo "synth $*: yosys"; \
 	rm -rf $(SYN_RESULTS)/$* $(SYN_REPORTS)/$* $(SYN_WORK)/logs/asap7/jm_mxu/$*; \
 	/usr/bin/time -v -o $(SYN_DIR)/$*.flow.time $(call syn_flow,$*) > $(SYN_DIR)/$*.flow.log 2>&1 || { tail -30 $(SYN_DIR)/$*.flow.log; exit 1; }; \
-	python3 syn/strip_params.py $(SYN_RESULTS)/$*/1_2_yosys.v $@ $(call syn_block_designs,$*)
+	python3 syn/strip_params.py $(SYN_RESULTS)/$*/1_2_yosys.v $@ $(call syn_block_rtl,$*) \
+	  $(call syn_variants,$*) $(if $(syn_module_$*),--rename $(syn_design_$*)=$(syn_module_$*))
 
 syn_sta_rule = \
 	@echo "synth $*: sta"; \
-	JM_LIBERTY="$(SYN_LIBERTY) $(2)" JM_NETLIST=$< JM_DESIGN=$(syn_design_$*) \
+	JM_LIBERTY="$(SYN_LIBERTY) $(2)" JM_NETLIST=$< JM_DESIGN=$(call syn_module,$*) \
 	  JM_BLOCKS="$(call syn_block_designs,$*)" \
 	  JM_SDC=syn/jm_mxu.sdc JM_REPORT=$(SYN_DIR)/$*.sta.tmp JM_PATHS=$(SYN_DIR)/$*.paths \
 	  JM_MODEL=$(1) /usr/bin/time -v -o $(SYN_DIR)/$*.sta.time $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/$*.sta.log 2>&1 || \
@@ -168,4 +190,4 @@ synth-same:
 	@git archive $(SYN_SAME_BASE) rtl syn | tar -x -C $(SYN_DIR)/same/base
 	@python3 syn/same_rtlil.py --base $(SYN_DIR)/same/base --dir $(SYN_DIR)/same \
 	  --label "$$(git rev-parse --short $(SYN_SAME_BASE))" --jobs $(SYN_SAME_JOBS) --yosys $(YOSYS) \
-	  $(foreach name,$(SYN_UNITS),--unit "$(name)|$(syn_design_$(name))|$(syn_params_$(name))|$(call syn_block_designs,$(name))")
+	  $(foreach name,$(SYN_UNITS),--unit "$(name)|$(syn_design_$(name))|$(syn_params_$(name))|$(call syn_block_rtl,$(name))")

@@ -16,7 +16,7 @@ GATES_RTL = $(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f $(SYN_EXTRA_F
 
 # units that syn/synth.mk does not synthesize, through the same flow
 GATES_SYN_UNITS := $(filter-out $(SYN_UNITS),reset_sync regs axi_mst spad pe_array_small \
-	colred_small acc_small colred_col_small_upper)
+	colred_small acc_small)
 syn_design_reset_sync ?= jm_reset_sync
 syn_design_regs ?= jm_regs
 syn_params_regs ?= BUILD jm_pkg::JM_BUILD_SMALL
@@ -29,14 +29,10 @@ syn_params_pe_array_small ?= BUILD jm_pkg::JM_BUILD_SMALL
 syn_blocks_pe_array_small ?= pe:jm_pe
 syn_design_colred_small ?= jm_colred
 syn_params_colred_small ?= BUILD jm_pkg::JM_BUILD_SMALL
-syn_blocks_colred_small ?= colred_col_small:jm_colred_col
+syn_blocks_colred_small ?= colred_col_small:jm_colred_col colred_col_small_upper:jm_colred_col_upper
 syn_design_acc_small ?= jm_acc
 syn_params_acc_small ?= BUILD jm_pkg::JM_BUILD_SMALL
 syn_blocks_acc_small ?= acc_slice_small:jm_acc_slice
-# the upper half of the small reduction columns (COL 8 to 15) is not folded, so it differs
-# from the column 0 netlist that the tops are timed with
-syn_design_colred_col_small_upper ?= jm_colred_col
-syn_params_colred_col_small_upper ?= BUILD jm_pkg::JM_BUILD_SMALL COL 8
 
 .PHONY: gates gates-top gates-x gates-synth
 
@@ -68,9 +64,7 @@ gates_x_flags_reset_sync := --reset rst_n_in --control '^rst_n_out$$'
 
 # a block can read blocks of its own, as the post-processor reads its lanes
 gates_blocks = $(foreach block,$(call syn_block_units,$(1)),$(block) $(call syn_block_units,$(block)))
-gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call gates_blocks,$(1)))) \
-	$(gates_upper_x/$(1))
-gates_upper_x/colred_small = $(GATES_UNIT_DIR)/colred_col_small_upper.v
+gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call gates_blocks,$(1))))
 
 .PRECIOUS: $(GATES_DIR)/%/netlists $(GATES_DIR)/%/netlist.v $(GATES_DIR)/%/flat.v \
 	$(GATES_X_DIR)/%/jm_x_tb.v
@@ -82,16 +76,15 @@ $(GATES_DIR)/%/netlists: $$(abspath $$(gates_netlists_$$*))
 	@mkdir -p $(dir $@)
 	@md5sum $(gates_netlists_$*) > $@
 
-# the reduction columns of the upper half get their own module
-$(GATES_DIR)/%/netlist.v: $(GATES_DIR)/%/netlists dv/gates/columns.py
-	@python3 dv/gates/columns.py --output $@ $(addprefix --upper ,$(gates_upper_$*)) \
-	  $(filter-out $(gates_upper_$*),$(gates_netlists_$*))
+$(GATES_DIR)/%/netlist.v: $(GATES_DIR)/%/netlists
+	@cat $(gates_netlists_$*) > $@.tmp
+	@mv $@.tmp $@
 
 $(foreach unit,$(GATES_X_UNITS),$(eval gates_netlists_x/$(unit) = $$(call gates_x_netlists,$(unit))))
 
 $(GATES_X_DIR)/%/jm_x_tb.v: dv/gates/x_tb.py $(GATES_X_DIR)/%/netlists
 	@python3 dv/gates/x_tb.py --module $(syn_design_$*) --params "$(syn_params_$*)" \
-	  --netlist $(GATES_UNIT_DIR)/$*.v --name $* --slang $(SLANG) $(gates_x_flags_$*) \
+	  --netlist $(GATES_UNIT_DIR)/$*.v --netlist-module $(call syn_module,$*) --name $* --slang $(SLANG) $(gates_x_flags_$*) \
 	  --output $@ $(GATES_RTL)
 
 # A result line is written whatever happens, so that gates-x finds one for every unit. It is
@@ -134,8 +127,7 @@ gates-x-results: gates-need-x $(foreach unit,$(GATES_X_UNITS),$(GATES_X_DIR)/$(u
 # one top-level test on the small top netlist, under the harness of the top-level tests
 GATES_TOP_JOBS ?= 4
 gates_netlists_top = $(addprefix $(GATES_NETLIST_DIR)/,top_small.v \
-	$(addsuffix .v,$(call gates_blocks,top_small))) $(gates_upper_top)
-gates_upper_top = $(GATES_UNIT_DIR)/colred_col_small_upper.v
+	$(addsuffix .v,$(call gates_blocks,top_small)))
 
 # the same test on the RTL top with some of its units as netlists, for a top netlist that
 # does not fit. The array and the special-function lanes stay RTL by default
@@ -144,12 +136,10 @@ GATES_MIXED_UNITS ?= reset_sync regs axi_mst cmd_small sb seq_small dma_small sp
 GATES_MIXED_RTL_BLOCKS ?= sfu_lane
 gates_netlists_mixed = $(filter-out $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(GATES_MIXED_RTL_BLOCKS))), \
 	$(foreach unit,$(GATES_MIXED_UNITS),$(call gates_x_netlists,$(unit))))
-gates_upper_mixed = $(if $(filter colred_small,$(GATES_MIXED_UNITS)),$(gates_upper_x/colred_small))
 
 # the same test on the small top netlist with the PE array and the special-function lanes as
 # RTL. The array's netlist module becomes a wrapper around the RTL array of the small build
 gates_netlists_part = $(gates_netlists_top)
-gates_upper_part = $(gates_upper_top)
 gates_split_part = --rtl '^jm_pe$$' --rtl '^jm_sfu_lane$$' --rtl '\$$jm_sfu_lane\.' \
 	--wrap '\jm_pe_array$$jm_mxu_top.u_pe_array=jm_pe_array \#(.BUILD(jm_pkg::JM_BUILD_SMALL))'
 

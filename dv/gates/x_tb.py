@@ -121,6 +121,7 @@ def main():
     parser.add_argument("--module", required=True)
     parser.add_argument("--params", default="")
     parser.add_argument("--netlist", required=True)
+    parser.add_argument("--netlist-module", help="module name in the netlist, if not that of the RTL")
     parser.add_argument("--name", required=True)
     parser.add_argument("--reset-cycles", type=int, default=8)
     parser.add_argument("--cycles", type=int, default=400)
@@ -132,7 +133,8 @@ def main():
     args = parser.parse_args()
 
     types, ports = rtl_ports(args)
-    gates = netlist_ports(args.netlist, args.module)
+    netlist_module = args.netlist_module or args.module
+    gates = netlist_ports(args.netlist, netlist_module)
     names = [port["name"] for port in ports]
     if set(names) != set(gates):
         sys.exit(f"x_tb: ports differ between RTL and netlist of {args.module}: "
@@ -163,7 +165,7 @@ def main():
     if not controls:
         sys.exit(f"x_tb: {args.module} has no control output")
 
-    lines += ["", f"  {args.module} u_dut ("]
+    lines += ["", f"  {netlist_module} u_dut ("]
     lines.append(",\n".join(f"      .{name}({name})" for name in names))
     lines += ["  );", "", "  always #5 clk = !clk;", "", "  always @(posedge clk) cycle <= cycle + 1;", ""]
 
