@@ -16,7 +16,7 @@ GATES_RTL = $(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f $(SYN_EXTRA_F
 
 # units that syn/synth.mk does not synthesize, through the same flow
 GATES_SYN_UNITS := $(filter-out $(SYN_UNITS),reset_sync regs axi_mst spad pe_array_small \
-	colred_small acc_small)
+	pe_col_small colred_small acc_small)
 syn_design_reset_sync ?= jm_reset_sync
 syn_design_regs ?= jm_regs
 syn_params_regs ?= BUILD jm_pkg::JM_BUILD_SMALL
@@ -26,7 +26,10 @@ syn_design_spad ?= jm_spad
 syn_params_spad ?= BUILD jm_pkg::JM_BUILD_SMALL
 syn_design_pe_array_small ?= jm_pe_array
 syn_params_pe_array_small ?= BUILD jm_pkg::JM_BUILD_SMALL
-syn_blocks_pe_array_small ?= pe:jm_pe
+syn_blocks_pe_array_small ?= pe_col_small:jm_pe_col
+syn_design_pe_col_small ?= jm_pe_col
+syn_params_pe_col_small ?= BUILD jm_pkg::JM_BUILD_SMALL
+syn_blocks_pe_col_small ?= pe:jm_pe
 syn_design_colred_small ?= jm_colred
 syn_params_colred_small ?= BUILD jm_pkg::JM_BUILD_SMALL
 syn_blocks_colred_small ?= colred_col_small:jm_colred_col colred_col_small_upper:jm_colred_col_upper
