@@ -60,14 +60,22 @@ gates_need = @for file in $(1); do \
 
 # every unit of the small top and every block, from X through reset, inputs idle
 GATES_X_UNITS := reset_sync regs cmd_small sb axi_mst dma_small spad seq_small feed_small \
-	pe_array_small colred_small acc_small vpu_small pe colred_col_small colred_col_small_upper \
-	acc_slice_small sfu_lane fp32_add cordic_stage $(filter feed_tpose_small feed_wtcol_small,$(SYN_UNITS))
+	pe_array_small pe_col_small colred_small acc_small vpu_small pe pe_fp4_lane1 colred_col_small \
+	colred_col_small_upper acc_slice_small sfu_lane fp32_add cordic_stage \
+	$(filter feed_tpose_small feed_wtcol_small,$(SYN_UNITS))
 GATES_X_DIR := $(GATES_DIR)/x
 gates_x_flags_reset_sync := --reset rst_n_in --control '^rst_n_out$$'
 
+# The PE array and the post-processor do not fit in Icarus with their blocks. Their
+# columns and lanes are checked alone, and in the check of the logic around them every
+# instance is a stub that the testbench drives and checks.
+gates_x_cut_pe_array_small := pe_col_small
+gates_x_cut_vpu_small := sfu_lane
+
 # a block can read blocks of its own, as the post-processor reads its lanes
 gates_blocks = $(foreach block,$(call syn_block_units,$(1)),$(block) $(call syn_block_units,$(block)))
-gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call gates_blocks,$(1))))
+gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) \
+	$(if $(gates_x_cut_$(1)),,$(call gates_blocks,$(1)))))
 
 .PRECIOUS: $(GATES_DIR)/%/netlists $(GATES_DIR)/%/netlist.v $(GATES_DIR)/%/flat.v \
 	$(GATES_X_DIR)/%/jm_x_tb.v
@@ -87,8 +95,9 @@ $(foreach unit,$(GATES_X_UNITS),$(eval gates_netlists_x/$(unit) = $$(call gates_
 
 $(GATES_X_DIR)/%/jm_x_tb.v: dv/gates/x_tb.py $(GATES_X_DIR)/%/netlists
 	@python3 dv/gates/x_tb.py --module $(syn_design_$*) --params "$(syn_params_$*)" \
-	  --netlist $(GATES_UNIT_DIR)/$*.v --netlist-module $(call syn_module,$*) --name $* --slang $(SLANG) $(gates_x_flags_$*) \
-	  --output $@ $(GATES_RTL)
+	  --netlist $(GATES_UNIT_DIR)/$*.v --netlist-module $(call syn_module,$*) --name $* --slang $(SLANG) \
+	  $(gates_x_flags_$*) $(foreach unit,$(gates_x_cut_$*),--cut "$(call syn_module,$(unit))|$(syn_params_$(unit))") \
+	  --inputs $(dir $@)inputs.txt --output $@ $(GATES_RTL)
 
 # A result line is written whatever happens, so that gates-x finds one for every unit. It is
 # moved into place at the end, so an interrupted run leaves none
