@@ -9,7 +9,7 @@ GATES_UNIT_DIR ?= $(SYN_DIR)
 GATES_TIMEOUT ?= 21600
 GATES_X_TIMEOUT ?= 3600
 GATES_LOCK ?=
-GATES_TOP_TEST ?= gemm_s8_s8
+GATES_TOP_TESTS ?= gemm_s8_s8 pp_softmax
 GATES_MODELS := dv/models/fakeram7_256x256.sv dv/models/fakeregfile_128x64.sv
 GATES_CELL_LIBS := $(filter-out %fakeram7_256x256.lib %fakeregfile_128x64.lib,$(SYN_LIBERTY))
 GATES_RTL = $(shell python3 syn/flist.py syn/macros.f rtl/jm_mxu.f $(SYN_EXTRA_F))
@@ -181,15 +181,27 @@ $(GATES_DIR)/mixed/rtl.f $(GATES_DIR)/part/rtl.f: $(GATES_DIR)/%/rtl.f: $(GATES_
 	@python3 syn/flist.py $(RTL_F) | tr ' ' '\n' | grep -v -F -f $@.exclude > $@
 
 gates_sources_top = $(GATES_DIR)/top/flat.v
+
+# Verilator expands every instance of a module after elaboration, so the whole top netlist
+# took more than 20 GB. The repeated blocks, and the post-processor around its lanes, are
+# verilated once each as hierarchical blocks instead.
+GATES_HIER_BLOCKS ?= jm_pe jm_colred_col jm_colred_col_upper jm_acc_slice jm_sfu_lane \
+	jm_feed_tpose jm_feed_wtcol jm_vpu
+gates_hier_top = $(GATES_HIER_BLOCKS)
+
+$(GATES_DIR)/%/hier.vlt:
+	@mkdir -p $(dir $@)
+	@{ echo '`verilator_config'; \
+	  $(foreach block,$(gates_hier_$*),echo 'hier_block -module "$(block)"';) } > $@
 gates_sources_mixed = -f $(GATES_DIR)/mixed/rtl.f $(GATES_DIR)/mixed/flat.v -GBUILD=$(build_value_small) \
 	-Wno-PINNOTFOUND
 gates_sources_part = -f $(GATES_DIR)/part/rtl.f $(GATES_DIR)/part/flat.v
 
 # Verilator runs alone first, so that its own peak memory is measured apart from the C++ compile.
 # Only Verilator takes GATES_LOCK, and it stops at GATES_VERILATOR_MEMORY GB of virtual memory
-GATES_VERILATOR_MEMORY ?= 20
+GATES_VERILATOR_MEMORY ?= 16
 
-$(GATES_DIR)/top/jm_top_tb: $(GATES_DIR)/top/flat.v
+$(GATES_DIR)/top/jm_top_tb: $(GATES_DIR)/top/flat.v $(GATES_DIR)/top/hier.vlt
 $(GATES_DIR)/mixed/jm_top_tb: $(GATES_DIR)/mixed/flat.v $(GATES_DIR)/mixed/rtl.f
 $(GATES_DIR)/part/jm_top_tb: $(GATES_DIR)/part/flat.v $(GATES_DIR)/part/rtl.f
 $(GATES_DIR)/%/jm_top_tb: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
@@ -199,6 +211,7 @@ $(GATES_DIR)/%/jm_top_tb: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
 	  $(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/verilate.time \
 	  $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -fno-dfg --x-assign unique \
 	  --x-initial unique -CFLAGS -std=c++17 --output-split 20000 \
+	  $(if $(gates_hier_$*),--hierarchical $(GATES_DIR)/$*/hier.vlt) \
 	  --top-module $(TOP) $(gates_sources_$*) $(GATES_MODELS) \
 	  --Mdir $(GATES_DIR)/$*/obj -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_small) \
 	  $(TOP_HARNESS_SRCS) > $(GATES_DIR)/$*/verilate.log 2>&1 || \
@@ -217,8 +230,8 @@ gates-need-top gates-need-mixed gates-need-part: gates-need-%:
 
 gates-top gates-mixed gates-part: gates-%: gates-need-% $(GATES_DIR)/%/jm_top_tb
 	@mkdir -p $(GATES_DIR)/$*/dumps
-	@rm -f $(GATES_DIR)/$*/results/$(GATES_TOP_TEST).txt
-	@JM_TEST_TIMEOUT=$(GATES_TIMEOUT) /usr/bin/time -v -o $(GATES_DIR)/$*/run.time \
-	  $(TOP_RUN) test small $(GATES_DIR)/$* $(TOP_KNOWN) $(GATES_TOP_TEST) \
-	  $(call top_seed,small,$(GATES_TOP_TEST))
-	@grep -q '^PASS ' $(GATES_DIR)/$*/results/$(GATES_TOP_TEST).txt
+	@$(foreach test,$(GATES_TOP_TESTS),rm -f $(GATES_DIR)/$*/results/$(test).txt; \
+	  JM_TEST_TIMEOUT=$(GATES_TIMEOUT) /usr/bin/time -v -o $(GATES_DIR)/$*/run-$(test).time \
+	  $(TOP_RUN) test small $(GATES_DIR)/$* $(TOP_KNOWN) $(test) $(call top_seed,small,$(test));)
+	@for test in $(GATES_TOP_TESTS); do grep -s '^PASS ' $(GATES_DIR)/$*/results/$$test.txt > /dev/null || \
+	  { echo "gates-$*: $$test did not pass"; failed=1; }; done; [ -z "$$failed" ]
