@@ -78,7 +78,7 @@ gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) \
 	$(if $(gates_x_cut_$(1)),,$(call gates_blocks,$(1)))))
 
 .PRECIOUS: $(GATES_DIR)/%/netlists $(GATES_DIR)/%/netlist.v $(GATES_DIR)/%/flat.v \
-	$(GATES_X_DIR)/%/jm_x_tb.v
+	$(GATES_DIR)/%/obj/Vjm_mxu_top.mk $(GATES_X_DIR)/%/jm_x_tb.v
 
 # The netlists are named by their absolute paths, which no synthesis rule matches, so that a
 # netlist older than the RTL is simulated as it is and a missing one fails
@@ -201,10 +201,12 @@ gates_sources_part = -f $(GATES_DIR)/part/rtl.f $(GATES_DIR)/part/flat.v
 # Only Verilator takes GATES_LOCK, and it stops at GATES_VERILATOR_MEMORY GB of virtual memory
 GATES_VERILATOR_MEMORY ?= 16
 
-$(GATES_DIR)/top/jm_top_tb: $(GATES_DIR)/top/flat.v $(GATES_DIR)/top/hier.vlt
-$(GATES_DIR)/mixed/jm_top_tb: $(GATES_DIR)/mixed/flat.v $(GATES_DIR)/mixed/rtl.f
-$(GATES_DIR)/part/jm_top_tb: $(GATES_DIR)/part/flat.v $(GATES_DIR)/part/rtl.f
-$(GATES_DIR)/%/jm_top_tb: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
+$(GATES_DIR)/top/obj/Vjm_mxu_top.mk: $(GATES_DIR)/top/flat.v $(GATES_DIR)/top/hier.vlt
+$(GATES_DIR)/mixed/obj/Vjm_mxu_top.mk: $(GATES_DIR)/mixed/flat.v $(GATES_DIR)/mixed/rtl.f
+$(GATES_DIR)/part/obj/Vjm_mxu_top.mk: $(GATES_DIR)/part/flat.v $(GATES_DIR)/part/rtl.f
+
+# the Verilator step alone can be queued as a large job, and the C++ compile run beside others
+$(GATES_DIR)/%/obj/Vjm_mxu_top.mk: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
 	@echo "gates-$*: verilate"
 	@rm -rf $(GATES_DIR)/$*/obj
 	@ulimit -v $$(( $(GATES_VERILATOR_MEMORY) * 1048576 )); \
@@ -216,6 +218,8 @@ $(GATES_DIR)/%/jm_top_tb: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
 	  --Mdir $(GATES_DIR)/$*/obj -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_small) \
 	  $(TOP_HARNESS_SRCS) > $(GATES_DIR)/$*/verilate.log 2>&1 || \
 	  { tail -20 $(GATES_DIR)/$*/verilate.log; exit 1; }
+
+$(GATES_DIR)/%/jm_top_tb: $(GATES_DIR)/%/obj/Vjm_mxu_top.mk
 	@echo "gates-$*: compile"
 	@/usr/bin/time -v -o $(GATES_DIR)/$*/compile.time \
 	  env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_DIR)/$*/obj -f Vjm_mxu_top.mk \
