@@ -74,8 +74,8 @@ gates_x_cut_vpu_small := sfu_lane
 
 # a block can read blocks of its own, as the post-processor reads its lanes
 gates_blocks = $(foreach block,$(call syn_block_units,$(1)),$(block) $(call syn_block_units,$(block)))
-gates_x_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) \
-	$(if $(gates_x_cut_$(1)),,$(call gates_blocks,$(1)))))
+gates_unit_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call gates_blocks,$(1))))
+gates_x_netlists = $(if $(gates_x_cut_$(1)),$(GATES_UNIT_DIR)/$(1).v,$(call gates_unit_netlists,$(1)))
 
 .PRECIOUS: $(GATES_DIR)/%/netlists $(GATES_DIR)/%/netlist.v $(GATES_DIR)/%/flat.v \
 	$(GATES_DIR)/%/obj/Vjm_mxu_top.mk $(GATES_X_DIR)/%/jm_x_tb.v
@@ -147,7 +147,7 @@ GATES_MIXED_UNITS ?= reset_sync regs axi_mst cmd_small sb seq_small dma_small sp
 	colred_small acc_small vpu_small
 GATES_MIXED_RTL_BLOCKS ?= sfu_lane
 gates_netlists_mixed = $(filter-out $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(GATES_MIXED_RTL_BLOCKS))), \
-	$(foreach unit,$(GATES_MIXED_UNITS),$(call gates_x_netlists,$(unit))))
+	$(sort $(foreach unit,$(GATES_MIXED_UNITS),$(call gates_unit_netlists,$(unit)))))
 
 # the same test on the small top netlist with the PE array and the special-function lanes as
 # RTL. The array's netlist module becomes a wrapper around the RTL array of the small build
@@ -185,14 +185,13 @@ gates_sources_top = $(GATES_DIR)/top/flat.v
 # Verilator expands every instance of a module after elaboration, so the whole top netlist
 # took more than 20 GB. The repeated blocks, and the post-processor around its lanes, are
 # verilated once each as hierarchical blocks instead.
-GATES_HIER_BLOCKS ?= jm_pe jm_colred_col jm_colred_col_upper jm_acc_slice jm_sfu_lane \
+GATES_HIER_BLOCKS ?= jm_pe jm_pe_col jm_colred_col jm_colred_col_upper jm_acc_slice jm_sfu_lane \
 	jm_feed_tpose jm_feed_wtcol jm_vpu
-gates_hier_top = $(GATES_HIER_BLOCKS)
 
-$(GATES_DIR)/%/hier.vlt:
-	@mkdir -p $(dir $@)
-	@{ echo '`verilator_config'; \
-	  $(foreach block,$(gates_hier_$*),echo 'hier_block -module "$(block)"';) } > $@
+# only the blocks that the netlist defines, because the rest are RTL modules with parameters
+$(GATES_DIR)/%/hier.vlt: $(GATES_DIR)/%/flat.v
+	@{ echo '`verilator_config'; for block in $(GATES_HIER_BLOCKS); do \
+	  grep -q "^module $$block(" $< && echo "hier_block -module \"$$block\""; done; true; } > $@
 gates_sources_mixed = -f $(GATES_DIR)/mixed/rtl.f $(GATES_DIR)/mixed/flat.v -GBUILD=$(build_value_small) \
 	-Wno-PINNOTFOUND
 gates_sources_part = -f $(GATES_DIR)/part/rtl.f $(GATES_DIR)/part/flat.v
@@ -202,8 +201,10 @@ gates_sources_part = -f $(GATES_DIR)/part/rtl.f $(GATES_DIR)/part/flat.v
 GATES_VERILATOR_MEMORY ?= 16
 
 $(GATES_DIR)/top/obj/Vjm_mxu_top.mk: $(GATES_DIR)/top/flat.v $(GATES_DIR)/top/hier.vlt
-$(GATES_DIR)/mixed/obj/Vjm_mxu_top.mk: $(GATES_DIR)/mixed/flat.v $(GATES_DIR)/mixed/rtl.f
-$(GATES_DIR)/part/obj/Vjm_mxu_top.mk: $(GATES_DIR)/part/flat.v $(GATES_DIR)/part/rtl.f
+$(GATES_DIR)/mixed/obj/Vjm_mxu_top.mk: $(GATES_DIR)/mixed/flat.v $(GATES_DIR)/mixed/rtl.f \
+	$(GATES_DIR)/mixed/hier.vlt
+$(GATES_DIR)/part/obj/Vjm_mxu_top.mk: $(GATES_DIR)/part/flat.v $(GATES_DIR)/part/rtl.f \
+	$(GATES_DIR)/part/hier.vlt
 
 # the Verilator step alone can be queued as a large job, and the C++ compile run beside others
 $(GATES_DIR)/%/obj/Vjm_mxu_top.mk: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
@@ -213,7 +214,7 @@ $(GATES_DIR)/%/obj/Vjm_mxu_top.mk: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
 	  $(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/verilate.time \
 	  $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -fno-dfg --x-assign unique \
 	  --x-initial unique -CFLAGS -std=c++17 --output-split 20000 \
-	  $(if $(gates_hier_$*),--hierarchical $(GATES_DIR)/$*/hier.vlt) \
+	  --hierarchical $(GATES_DIR)/$*/hier.vlt \
 	  --top-module $(TOP) $(gates_sources_$*) $(GATES_MODELS) \
 	  --Mdir $(GATES_DIR)/$*/obj -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_small) \
 	  $(TOP_HARNESS_SRCS) > $(GATES_DIR)/$*/verilate.log 2>&1 || \
