@@ -238,5 +238,5 @@ gates-top gates-mixed gates-part: gates-%: gates-need-% $(GATES_DIR)/%/jm_top_tb
 	@$(foreach test,$(GATES_TOP_TESTS),rm -f $(GATES_DIR)/$*/results/$(test).txt; \
 	  JM_TEST_TIMEOUT=$(GATES_TIMEOUT) /usr/bin/time -v -o $(GATES_DIR)/$*/run-$(test).time \
 	  $(TOP_RUN) test small $(GATES_DIR)/$* $(TOP_KNOWN) $(test) $(call top_seed,small,$(test));)
-	@for test in $(GATES_TOP_TESTS); do grep -s '^PASS ' $(GATES_DIR)/$*/results/$$test.txt > /dev/null || \
-	  { echo "gates-$*: $$test did not pass"; failed=1; }; done; [ -z "$$failed" ]
+	@failed=0; for test in $(GATES_TOP_TESTS); do grep -s '^PASS ' $(GATES_DIR)/$*/results/$$test.txt \
+	  > /dev/null || { echo "gates-$*: $$test did not pass"; failed=1; }; done; [ $$failed -eq 0 ]
