@@ -180,51 +180,59 @@ $(GATES_DIR)/mixed/rtl.f $(GATES_DIR)/part/rtl.f: $(GATES_DIR)/%/rtl.f: $(GATES_
 	@sed -n 's|^module \([A-Za-z_0-9]*\)(.*|/\1.sv|p' $< > $@.exclude
 	@python3 syn/flist.py $(RTL_F) | tr ' ' '\n' | grep -v -F -f $@.exclude > $@
 
-gates_sources_top = $(GATES_DIR)/top/flat.v
-
 # Verilator expands every instance of a module after elaboration, so the whole top netlist
 # took more than 20 GB. The repeated blocks, and the post-processor around its lanes, are
-# verilated once each as hierarchical blocks instead.
+# therefore verilated once each into a library of their own, and the design around them
+# reads the wrapper of each library. Verilator's own --hierarchical is not used, because
+# every one of its runs parses the whole netlist, and the first stopped at 4 GB on 82 MB.
 GATES_HIER_BLOCKS ?= jm_pe jm_pe_col jm_colred_col jm_colred_col_upper jm_acc_slice jm_sfu_lane \
 	jm_feed_tpose jm_feed_wtcol jm_vpu
+GATES_VFLAGS := -Wno-fatal -Wno-lint -Wno-style -fno-dfg --x-assign unique --x-initial unique \
+	-CFLAGS -std=c++17 --output-split 20000
+GATES_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-# only the blocks that the netlist defines, because the rest are RTL modules with parameters
-$(GATES_DIR)/%/hier.vlt: $(GATES_DIR)/%/flat.v
-	@{ echo '`verilator_config'; for block in $(GATES_HIER_BLOCKS); do \
-	  grep -q "^module $$block(" $< && echo "hier_block -module \"$$block\""; done; true; } > $@
-gates_sources_mixed = -f $(GATES_DIR)/mixed/rtl.f $(GATES_DIR)/mixed/flat.v -GBUILD=$(build_value_small) \
-	-Wno-PINNOTFOUND
-gates_sources_part = -f $(GATES_DIR)/part/rtl.f $(GATES_DIR)/part/flat.v
+gates_sources_top = -f $(GATES_DIR)/top/blocks/top.f
+gates_sources_mixed = -f $(GATES_DIR)/mixed/rtl.f -f $(GATES_DIR)/mixed/blocks/top.f \
+	-GBUILD=$(build_value_small) -Wno-PINNOTFOUND
+gates_sources_part = -f $(GATES_DIR)/part/rtl.f -f $(GATES_DIR)/part/blocks/top.f \
+	$(GATES_DIR)/part/split/wrappers.sv
 
-# Verilator runs alone first, so that its own peak memory is measured apart from the C++ compile.
-# Only Verilator takes GATES_LOCK, and it stops at GATES_VERILATOR_MEMORY GB of virtual memory
+# Each Verilator run stops at GATES_VERILATOR_MEMORY GB of virtual memory and takes
+# GATES_LOCK when it names a lock file. Each writes its own time file, so the peak of the
+# build is the largest of them
 GATES_VERILATOR_MEMORY ?= 16
 
-$(GATES_DIR)/top/obj/Vjm_mxu_top.mk: $(GATES_DIR)/top/flat.v $(GATES_DIR)/top/hier.vlt
-$(GATES_DIR)/mixed/obj/Vjm_mxu_top.mk: $(GATES_DIR)/mixed/flat.v $(GATES_DIR)/mixed/rtl.f \
-	$(GATES_DIR)/mixed/hier.vlt
-$(GATES_DIR)/part/obj/Vjm_mxu_top.mk: $(GATES_DIR)/part/flat.v $(GATES_DIR)/part/rtl.f \
-	$(GATES_DIR)/part/hier.vlt
+$(GATES_DIR)/top/obj/Vjm_mxu_top.mk: $(GATES_DIR)/top/flat.v
+$(GATES_DIR)/mixed/obj/Vjm_mxu_top.mk: $(GATES_DIR)/mixed/flat.v $(GATES_DIR)/mixed/rtl.f
+$(GATES_DIR)/part/obj/Vjm_mxu_top.mk: $(GATES_DIR)/part/flat.v $(GATES_DIR)/part/rtl.f
+
+gates_verilator = ulimit -v $$(( $(GATES_VERILATOR_MEMORY) * 1048576 )); \
+	$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/verilate-$(1).time \
+	$(VERILATOR) --cc $(GATES_VFLAGS) $(2) > $(GATES_DIR)/$*/verilate-$(1).log 2>&1 || \
+	{ tail -20 $(GATES_DIR)/$*/verilate-$(1).log; exit 1; }
 
 # the Verilator step alone can be queued as a large job, and the C++ compile run beside others
-$(GATES_DIR)/%/obj/Vjm_mxu_top.mk: $(GATES_MODELS) $(TOP_HARNESS_DEPS)
-	@echo "gates-$*: verilate"
-	@rm -rf $(GATES_DIR)/$*/obj
-	@ulimit -v $$(( $(GATES_VERILATOR_MEMORY) * 1048576 )); \
-	  $(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/verilate.time \
-	  $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -fno-dfg --x-assign unique \
-	  --x-initial unique -CFLAGS -std=c++17 --output-split 20000 \
-	  --hierarchical $(GATES_DIR)/$*/hier.vlt \
-	  --top-module $(TOP) $(gates_sources_$*) $(GATES_MODELS) \
+$(GATES_DIR)/%/obj/Vjm_mxu_top.mk: $(GATES_MODELS) $(TOP_HARNESS_DEPS) dv/gates/blocks.py
+	@rm -rf $(GATES_DIR)/$*/obj $(GATES_DIR)/$*/blocks
+	@python3 dv/gates/blocks.py --split $(GATES_DIR)/$*/split --obj $(GATES_DIR)/$*/obj \
+	  --output $(GATES_DIR)/$*/blocks $(GATES_HIER_BLOCKS)
+	@for block in $$(cat $(GATES_DIR)/$*/blocks/order.txt); do \
+	  echo "gates-$*: verilate $$block"; \
+	  $(call gates_verilator,$$block,--lib-create $$block --top-module $$block \
+	    --Mdir $(GATES_DIR)/$*/obj/$$block -f $(GATES_DIR)/$*/blocks/$$block.f); \
+	done
+	@echo "gates-$*: verilate $(TOP)"
+	@$(call gates_verilator,$(TOP),--exe --top-module $(TOP) $(gates_sources_$*) $(GATES_MODELS) \
 	  --Mdir $(GATES_DIR)/$*/obj -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_small) \
-	  $(TOP_HARNESS_SRCS) > $(GATES_DIR)/$*/verilate.log 2>&1 || \
-	  { tail -20 $(GATES_DIR)/$*/verilate.log; exit 1; }
+	  -LDFLAGS "$$(cat $(GATES_DIR)/$*/blocks/libraries.txt)" $(TOP_HARNESS_SRCS))
 
 $(GATES_DIR)/%/jm_top_tb: $(GATES_DIR)/%/obj/Vjm_mxu_top.mk
 	@echo "gates-$*: compile"
-	@/usr/bin/time -v -o $(GATES_DIR)/$*/compile.time \
-	  env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_DIR)/$*/obj -f Vjm_mxu_top.mk \
-	  OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	@/usr/bin/time -v -o $(GATES_DIR)/$*/compile.time bash -c 'set -e; \
+	  for block in $$(cat $(GATES_DIR)/$*/blocks/order.txt); do \
+	    env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_DIR)/$*/obj/$$block -f V$$block.mk $(GATES_OPT); \
+	  done; \
+	  env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_DIR)/$*/obj -f Vjm_mxu_top.mk $(GATES_OPT)' \
 	  > $(GATES_DIR)/$*/compile.log 2>&1 || { tail -20 $(GATES_DIR)/$*/compile.log; exit 1; }
 	@cp $(GATES_DIR)/$*/obj/jm_top_tb $@
 

@@ -132,7 +132,7 @@ class Port:
         # that of array_pe_wt_valid
         words = self.name.split("_")
         beside = any("_".join(words[:count]) + "_valid" in names and
-                     "_".join(words[:count]) + "_valid" != self.name for count in range(2, len(words) + 1))
+                     "_".join(words[:count]) + "_valid" != self.name for count in range(1, len(words) + 1))
         for path, lsb, bits, leaf, qualified in types.leaves(port["type"], self.name, self.name, 0):
             is_control = bool(control.search(leaf))
             if is_control and not (f"{self.name}_valid" in names and path != self.name):
