@@ -216,10 +216,10 @@ $(GATES_DIR)/%/obj/Vjm_mxu_top.mk: $(GATES_MODELS) $(TOP_HARNESS_DEPS) dv/gates/
 	@rm -rf $(GATES_DIR)/$*/obj $(GATES_DIR)/$*/blocks
 	@python3 dv/gates/blocks.py --split $(GATES_DIR)/$*/split --obj $(GATES_DIR)/$*/obj \
 	  --output $(GATES_DIR)/$*/blocks $(GATES_HIER_BLOCKS)
-	@for block in $$(cat $(GATES_DIR)/$*/blocks/order.txt); do \
+	@mkdir -p $(GATES_DIR)/$*/obj; for block in $$(cat $(GATES_DIR)/$*/blocks/order.txt); do \
 	  echo "gates-$*: verilate $$block"; \
 	  $(call gates_verilator,$$block,--lib-create $$block --top-module $$block \
-	    --Mdir $(GATES_DIR)/$*/obj/$$block -f $(GATES_DIR)/$*/blocks/$$block.f); \
+	    --Mdir $(GATES_DIR)/$*/obj/$$block -f $(GATES_DIR)/$*/blocks/$$block.f $(GATES_MODELS)); \
 	done
 	@echo "gates-$*: verilate $(TOP)"
 	@$(call gates_verilator,$(TOP),--exe --top-module $(TOP) $(gates_sources_$*) $(GATES_MODELS) \

@@ -8,6 +8,7 @@ import tempfile
 
 CONTROL = re.compile(
     r"(valid|ready|irq|error|cause|idle|busy|halted|abort|aborting|done|enable|int_set|(^|_)we)$")
+DIRECTIONS = {"In": "input", "Out": "output"}
 INTEGER_WIDTHS = {"int": 32, "integer": 32, "shortint": 16, "longint": 64, "byte": 8}
 
 
@@ -124,14 +125,14 @@ class Port:
 
     def __init__(self, types, port, names, control, fixed):
         self.name = port["name"]
-        self.direction = {"In": "input", "Out": "output"}.get(port["direction"], port["direction"].lower())
+        self.direction = DIRECTIONS.get(port["direction"], port["direction"].lower())
         self.width = types.width(port["type"])
         self.controls = []
         self.payload = 0
-        # a port beside one named <prefix>_valid is its payload, as array_pe_wt_data is
-        # that of array_pe_wt_valid
+        # a port beside one of its own direction named <prefix>_valid is its payload, as
+        # array_pe_wt_data is that of array_pe_wt_valid
         words = self.name.split("_")
-        beside = any("_".join(words[:count]) + "_valid" in names and
+        beside = any(names.get("_".join(words[:count]) + "_valid") == self.direction and
                      "_".join(words[:count]) + "_valid" != self.name for count in range(1, len(words) + 1))
         for path, lsb, bits, leaf, qualified in types.leaves(port["type"], self.name, self.name, 0):
             is_control = bool(control.search(leaf))
@@ -151,7 +152,7 @@ class Port:
 
 
 def ports_of(types, ports, control, fixed):
-    names = {port["name"] for port in ports}
+    names = {port["name"]: DIRECTIONS.get(port["direction"]) for port in ports}
     return [Port(types, port, names, control, fixed) for port in ports]
 
 
