@@ -58,7 +58,7 @@ gates_need = @for file in $(1); do \
 	  [ -s $$file ] || { echo "gates: missing netlist $$file (make synth gates-synth)"; exit 1; }; \
 	done
 
-# every unit of the small top and every block, from X through reset, inputs idle
+# every unit of the small top and every block from X through reset, idle but with X payload
 GATES_X_UNITS := reset_sync regs cmd_small sb axi_mst dma_small spad seq_small feed_small \
 	pe_array_small pe_col_small colred_small acc_small vpu_small pe pe_fp4_lane1 colred_col_small \
 	colred_col_small_upper acc_slice_small sfu_lane fp32_add cordic_stage \
