@@ -78,7 +78,8 @@ gates_unit_netlists = $(addprefix $(GATES_UNIT_DIR)/,$(addsuffix .v,$(1) $(call 
 gates_x_netlists = $(if $(gates_x_cut_$(1)),$(GATES_UNIT_DIR)/$(1).v,$(call gates_unit_netlists,$(1)))
 
 .PRECIOUS: $(GATES_DIR)/%/netlists $(GATES_DIR)/%/netlist.v $(GATES_DIR)/%/flat.v \
-	$(GATES_DIR)/%/obj/Vjm_mxu_top.mk $(GATES_X_DIR)/%/jm_x_tb.v
+	$(GATES_DIR)/%/blocks/order.txt $(GATES_DIR)/%/obj/blocks.done $(GATES_DIR)/%/obj/Vjm_mxu_top.mk \
+	$(GATES_X_DIR)/%/jm_x_tb.v
 
 # The netlists are named by their absolute paths, which no synthesis rule matches, so that a
 # netlist older than the RTL is simulated as it is and a missing one fails
@@ -202,25 +203,35 @@ gates_sources_part = -f $(GATES_DIR)/part/rtl.f -f $(GATES_DIR)/part/blocks/top.
 # build is the largest of them
 GATES_VERILATOR_MEMORY ?= 16
 
-$(GATES_DIR)/top/obj/Vjm_mxu_top.mk: $(GATES_DIR)/top/flat.v
-$(GATES_DIR)/mixed/obj/Vjm_mxu_top.mk: $(GATES_DIR)/mixed/flat.v $(GATES_DIR)/mixed/rtl.f
-$(GATES_DIR)/part/obj/Vjm_mxu_top.mk: $(GATES_DIR)/part/flat.v $(GATES_DIR)/part/rtl.f
+$(GATES_DIR)/mixed/obj/Vjm_mxu_top.mk: $(GATES_DIR)/mixed/rtl.f
+$(GATES_DIR)/part/obj/Vjm_mxu_top.mk: $(GATES_DIR)/part/rtl.f
 
 gates_verilator = ulimit -v $$(( $(GATES_VERILATOR_MEMORY) * 1048576 )); \
 	$(if $(GATES_LOCK),flock $(GATES_LOCK)) /usr/bin/time -v -o $(GATES_DIR)/$*/verilate-$(1).time \
 	$(VERILATOR) --cc $(GATES_VFLAGS) $(2) > $(GATES_DIR)/$*/verilate-$(1).log 2>&1 || \
 	{ tail -20 $(GATES_DIR)/$*/verilate-$(1).log; exit 1; }
 
-# the Verilator step alone can be queued as a large job, and the C++ compile run beside others
-$(GATES_DIR)/%/obj/Vjm_mxu_top.mk: $(GATES_MODELS) $(TOP_HARNESS_DEPS) dv/gates/blocks.py
-	@rm -rf $(GATES_DIR)/$*/obj $(GATES_DIR)/$*/blocks
+# Every block is verilated and compiled on its own first, each run being small. Only the
+# Verilator run of the design around the blocks is a large job that can be queued alone
+$(GATES_DIR)/%/blocks/order.txt: $(GATES_DIR)/%/flat.v dv/gates/blocks.py
+	@rm -rf $(GATES_DIR)/$*/blocks
 	@python3 dv/gates/blocks.py --split $(GATES_DIR)/$*/split --obj $(GATES_DIR)/$*/obj \
 	  --output $(GATES_DIR)/$*/blocks $(GATES_HIER_BLOCKS)
-	@mkdir -p $(GATES_DIR)/$*/obj; for block in $$(cat $(GATES_DIR)/$*/blocks/order.txt); do \
+
+$(GATES_DIR)/%/obj/blocks.done: $(GATES_DIR)/%/blocks/order.txt $(GATES_MODELS)
+	@rm -rf $(GATES_DIR)/$*/obj
+	@mkdir -p $(GATES_DIR)/$*/obj; for block in $$(cat $<); do \
 	  echo "gates-$*: verilate $$block"; \
 	  $(call gates_verilator,$$block,--lib-create $$block --top-module $$block \
 	    --Mdir $(GATES_DIR)/$*/obj/$$block -f $(GATES_DIR)/$*/blocks/$$block.f $(GATES_MODELS)); \
+	  echo "gates-$*: compile $$block"; \
+	  /usr/bin/time -v -o $(GATES_DIR)/$*/compile-$$block.time env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) \
+	    -C $(GATES_DIR)/$*/obj/$$block -f V$$block.mk $(GATES_OPT) > $(GATES_DIR)/$*/compile-$$block.log 2>&1 || \
+	    { tail -20 $(GATES_DIR)/$*/compile-$$block.log; exit 1; }; \
 	done
+	@touch $@
+
+$(GATES_DIR)/%/obj/Vjm_mxu_top.mk: $(GATES_DIR)/%/obj/blocks.done $(TOP_HARNESS_DEPS)
 	@echo "gates-$*: verilate $(TOP)"
 	@$(call gates_verilator,$(TOP),--exe --top-module $(TOP) $(gates_sources_$*) $(GATES_MODELS) \
 	  --Mdir $(GATES_DIR)/$*/obj -o jm_top_tb $(TOP_INCLUDES) -CFLAGS -DJM_BUILD=$(build_value_small) \
@@ -228,12 +239,9 @@ $(GATES_DIR)/%/obj/Vjm_mxu_top.mk: $(GATES_MODELS) $(TOP_HARNESS_DEPS) dv/gates/
 
 $(GATES_DIR)/%/jm_top_tb: $(GATES_DIR)/%/obj/Vjm_mxu_top.mk
 	@echo "gates-$*: compile"
-	@/usr/bin/time -v -o $(GATES_DIR)/$*/compile.time bash -c 'set -e; \
-	  for block in $$(cat $(GATES_DIR)/$*/blocks/order.txt); do \
-	    env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_DIR)/$*/obj/$$block -f V$$block.mk $(GATES_OPT); \
-	  done; \
-	  env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) -C $(GATES_DIR)/$*/obj -f Vjm_mxu_top.mk $(GATES_OPT)' \
-	  > $(GATES_DIR)/$*/compile.log 2>&1 || { tail -20 $(GATES_DIR)/$*/compile.log; exit 1; }
+	@/usr/bin/time -v -o $(GATES_DIR)/$*/compile.time env MAKEFLAGS= $(MAKE) -j$(GATES_TOP_JOBS) \
+	  -C $(GATES_DIR)/$*/obj -f Vjm_mxu_top.mk $(GATES_OPT) > $(GATES_DIR)/$*/compile.log 2>&1 || \
+	  { tail -20 $(GATES_DIR)/$*/compile.log; exit 1; }
 	@cp $(GATES_DIR)/$*/obj/jm_top_tb $@
 
 # run_top.sh writes a result line for a crash or a time-out too
