@@ -123,13 +123,14 @@ Targets missed
      - Rows not reached in the time available, and the reasons of the
        others, are under Layout below.
    * - Gate-level checks of the small build
-     - 20 of the 22 unit and block netlists pass the X check. The top
-       netlist does not build in Verilator within 20 GB, and
-       ``gemm_s8_s8`` passes on netlists of every unit but the PE array
-       and the special-function lanes.
-     - ``make gates-x`` at 187d5e2, ``make gates-top`` and ``make
-       gates-part`` at 36187e2
-     - Memory and time of the simulators, under Checks not run below.
+     - Every one of the 24 unit and block netlists passes the X check.
+       The whole top netlist has not run a top-level test. The datapath
+       as netlists (PE array, reduction, accumulator and post-processor
+       with its lanes, 1,924,569 cells) passed ``gemm_s8_s8`` and
+       ``pp_softmax`` under the RTL top with the RTL cycle counts.
+     - ``make gates-x`` and ``make gates-mixed`` on the netlists of
+       a838706
+     - Under Checks not run below.
 
 Checks not run
 --------------
@@ -213,44 +214,27 @@ Checks not run
        26 entries) passed in 138 s of wall time and 135 CPU seconds
      - ``make formal-slow`` at 1a0ba55
      - Outside CI, because its one task takes over two minutes.
-   * - X check of ``pe_array_small`` and ``vpu_small``
-     - ``pe_array_small`` (618,693 cells) was still compiling in Icarus
-       Verilog at 5.8 GB when the 45-minute time-out stopped it.
-       ``vpu_small`` (1,117,136 cells) stopped at the 5 GB limit within a
-       minute.
-     - ``make gates-x GATES_X_MEMORY=12 GATES_X_TIMEOUT=2700`` and ``make
-       gates-x`` on the netlists of 471e8a8 and 3c2caa6
-     - Icarus needs about 12 kB per cell, so ``vpu_small`` needs about
-       13 GB, more than the shared machine had free.
    * - Top-level test on the whole small top netlist
-     - The netlist of 36187e2 (2,633,193 cells) reached 20.4 GB in
-       Verilator after 6 minutes 27 s and was killed by the out-of-memory
-       killer. The top netlist with the PE array and the special-function
-       lanes as RTL (1,099,881 cells) passed ``gemm_s8_s8`` (seed 1021) in
-       50,085 cycles, the count of the RTL, with 11.4 GB in Verilator.
-       ``make gates-mixed`` passed the same test with the netlists of
-       187d5e2 of the command processor, the sequencer and the feeder.
-     - ``make gates-top GATES_VERILATOR_MEMORY=20`` and ``make
-       gates-part`` at 36187e2, ``make gates-mixed`` at 187d5e2
-     - The whole netlist does not fit in the machine, and ``make
-       gates-part`` was not run on 187d5e2, because its 11.4 GB were not
-       free. The PE array has never run as a netlist in a top-level test.
-   * - Synthesis of the register slave
-     - The last ``make synth`` is of 187d5e2. ``jm_regs`` changed after it
-       (read hold behind a write and semaphore merge in the landing
-       cycle, 143481d and 68f2301, pointer masking on a RING_SIZE write,
-       ce7a549).
-     - ``make synth`` at 187d5e2
-     - Not run since. Its layout row passed on the new RTL (f84bb0a).
-   * - Timing of the reduction columns 8 to 15 of the small build
-     - The tops read the netlist of ``jm_colred_col`` with ``COL = 0`` for
-       all 16 columns. Columns 8 to 15 are the upper halves of folded
-       pairs, without the pair adder and with a valid that the split mode
-       masks, so that netlist does not compute them.
-     - ``make synth`` at 3c2caa6
-     - Their timing has not been checked on a netlist of their own. The
-       gate-level checks give them ``colred_col_small_upper`` (``COL =
-       8``) from ``make gates-synth``.
+     - The top netlist of a838706 is synthesized and flattened, and its
+       blocks are verilated once each into libraries, but the Verilator
+       run of the logic around them (about 530,000 cells) and the tests
+       have not run. The command processor, sequencer, DMA, scratchpad,
+       feeder, registers, AXI master and scoreboard last passed
+       ``gemm_s8_s8`` as netlists at 187d5e2 and 471e8a8 (``make
+       gates-mixed``).
+     - ``make gates-top`` on the netlists of a838706
+     - That run needs the shared job queue for its largest Verilator
+       step, which the layouts and the large-build tests held.
+   * - ``make synth`` of the large top and of the large feeder on the
+       current RTL
+     - ``top_large``, ``feed_tpose_large`` and ``feed_large`` were not
+       synthesized on a838706, and no design was synthesized on the RTL
+       of the ABORT hold after it. The ``pe_fp4_lane1`` netlist is timed
+       alone but not yet inside a large top.
+     - ``make synth`` at a838706 (small top, every block and unit), 187d5e2
+       and 3c2caa6 for the rest
+     - Together about two hours of the shared job queue beside the
+       layouts, which did not fit in the time.
    * - House style of the RTL
      - About 100 register assignments still load in every cycle without
        an enable, among them pipeline valids and delay lines, the
@@ -813,10 +797,11 @@ Limits of the verification
        waits. The stand-ins return a group at a fixed rate, while the
        four-beat B bursts share 64 reads in flight with the A rows.
    * - X check of the unit netlists
-     - Every input is held at 0 after reset, so the check covers the reset
-       state and the idle outputs only. The SRAM models start with random
-       contents, not X, and the payload fields of a port with a valid of
-       its own are not checked.
+     - The check covers the 400 cycles after reset with no valid
+       asserted. Payload inputs are X, every other input is held at 0,
+       the SRAM models start with random contents rather than X, and the
+       PE array and the post-processor are checked around stubs of their
+       columns and lanes.
      - ``make gates-x``
      - The check is of the reset state (``syn/README.rst``, X check).
    * - Coverage files of earlier builds
