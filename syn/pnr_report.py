@@ -9,6 +9,7 @@ CHECKS = ("setup", "hold")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 SYNTH_CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$", re.MULTILINE)
 HOLD_BUFFERS = re.compile(r"Inserted (\d+) hold buffers")
+NO_HOLD = "No hold violations found"
 PEAK = re.compile(r"^Elapsed time: .* Peak memory: (\d+)KB\.$", re.MULTILINE)
 SYNTH_CELL_TYPE = re.compile(r"^\s+(\d+)\s+\S+\s+(\w+_ASAP7_\w+)$", re.MULTILINE)
 
@@ -81,11 +82,15 @@ def read_time(path):
     return fields
 
 
-# largest process of every flow step, each step's log ends with its own figure
-def read_peak(logs):
+# largest process of every flow step, each step's log ends with its own figure. A step
+# still running or stopped writes a .tmp.log, which has none
+def read_peak(logs, finished=True):
     peaks = []
     for log in sorted(logs.glob("*.log")):
-        peaks += [int(kb) for kb in PEAK.findall(log.read_text(errors="replace"))]
+        found = [int(kb) for kb in PEAK.findall(log.read_text(errors="replace"))]
+        if finished and not found:
+            raise ReportError(f"{log}: no peak memory")
+        peaks += found
     if not peaks:
         raise ReportError(f"no peak memory in {logs}")
     return max(peaks) / 1024 / 1024
@@ -107,14 +112,18 @@ def read_hold_buffers(logs):
         log = logs / step
         if not log.is_file():
             raise ReportError(f"missing log {log}")
-        total += sum(int(count) for count in HOLD_BUFFERS.findall(log.read_text()))
+        text = log.read_text()
+        counts = HOLD_BUFFERS.findall(text)
+        if not counts and NO_HOLD not in text:
+            raise ReportError(f"{log}: no hold repair result")
+        total += sum(int(count) for count in counts)
     return total
 
 
 def run_text(root, unit, routed=True):
     logs = root / "flow/logs/asap7/jm_mxu" / unit
     time = read_time(root / f"{unit}.time")
-    peak = read_peak(logs)
+    peak = read_peak(logs, finished=routed)
     text = f"{time['wall_s'] / 60:.0f} min, {time['threads']} threads, {peak:.1f} GB"
     if routed:
         synth = read_synth_cells(root / "flow/reports/asap7/jm_mxu" / unit / "synth_stat.txt")
