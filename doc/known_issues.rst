@@ -116,8 +116,8 @@ Targets missed
        large build (87.1% at 907a750, not a target, bounded by the drain
        of four-byte results).
    * - Layout of every unit at 2.08 ns at the WC and BC corners
-     - 30 of the 58 rows pass with the port delays of the interface
-       specification, 2 passed with the earlier SDC and 26 have no result
+     - 34 of the 58 rows pass with the port delays of the interface
+       specification, 2 passed with the earlier SDC and 22 have no result
      - ``make pnr``, each row on its own commit (``syn/README.rst``,
        Layout)
      - Rows not reached in the time available, and the reasons of the
@@ -312,16 +312,15 @@ its figures and commit is in ``syn/README.rst`` (Layout).
      - Measured by
      - Reason
    * - ``seq``, ``seq_large``, ``dma_rd_pack``, ``dma_wr_buf``,
-       ``cmd_decode``, ``feed_reader``, ``feed_wt``, ``feed_wtcol``,
-       ``spad``, ``pe_col``, ``colred_col_large``, ``acc_slice_large``,
-       ``vpu_src``, ``vpu_lane_in``, ``vpu_reduce``, ``vpu_out``,
+       ``cmd_decode``, ``feed_wtcol``, ``spad``, ``pe_col``,
+       ``acc_slice_large``, ``vpu_src``, ``vpu_reduce``, ``vpu_out``,
        ``sfu_reduce``, and the cut rows ``cmd``, ``dma``, ``dma_rd``,
        ``dma_wr``, ``feed``, ``pe_array``, ``colred`` and ``vpu``
      - Not run
      - ``make pnr-report``
-     - Not reached in the time available. The rows are laid out one at a
-       time, smallest first, with no other large job beside them, and took
-       1 to 43 minutes each with 6 or 8 threads. The sequencer,
+     - Not reached in the time available. The rows are laid out one or
+       two at a time with no other large job beside them, and took 1 to
+       92 minutes each with 4 to 8 threads on a shared machine. The sequencer,
        ``cmd_decode``, ``feed_wtcol``, ``spad``, ``pe_col`` and
        ``acc_slice_large`` need an hour or more each.
    * - ``acc`` (cut row)

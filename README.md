@@ -84,7 +84,7 @@ counters.
 | Scratchpad worst wait of any requester | bounded | 15 cycles (8 for activations), proved | 187d5e2 | `make formal-spad` |
 | Worst setup slack before layout at 2.08 ns, ASAP7 slow corner, small build | 0 ns or more | 0.299 ns | 187d5e2 | `make synth` |
 | The same, large build | 0 ns or more | 0.209 ns | 187d5e2 | `make synth` |
-| Layout of every unit at 2.08 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met, 30 of 58 rows pass | per row | `make pnr` |
+| Layout of every unit at 2.08 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met, 34 of 58 rows pass, 22 have no result | per row | `make pnr` |
 | Gate-level checks of the small build | one top-level test on the top netlist, every unit netlist leaves reset with known control outputs | not met, 20 of 22 unit netlists pass the X check, and `gemm_s8_s8` passes with part of the top as netlists | 187d5e2, 36187e2 | `make gates` |
 | Line and branch coverage of `rtl/`, unit testbenches and small-build top-level tests | 90% of each | 98.8% of lines (3,223 of 3,263), 98.0% of branches (1,880 of 1,918), 151 of 151 cover points | 187d5e2 | `make coverage` |
 | The same with the large build's top-level tests | 90% of each | 98.5% of lines (3,186 of 3,234), 96.9% of branches (1,793 of 1,850), 151 of 151 cover points | 36187e2 | `make coverage-large` |
@@ -99,8 +99,8 @@ test-top-large`), with `dma_load_beside_matmul` as the known failure.
 
 `make pnr` lays out the units one at a time with OpenROAD-flow-scripts
 on ASAP7 at 2.08 ns, with the port delays of `doc/interface.rst` (Port
-timing) on every port. 30 of the 58 rows pass with those delays, 2 more
-passed with the earlier SDC, and 26 have no result. `syn/README.rst`
+timing) on every port. 34 of the 58 rows pass with those delays, 2 more
+passed with the earlier SDC, and 22 have no result. `syn/README.rst`
 (Layout) gives every row with its figures and commit, and
 `doc/known_issues.rst` (Layout) the reason for each row that does not
 pass.
