@@ -331,6 +331,16 @@ its figures and commit is in ``syn/README.rst`` (Layout).
      - The router's memory grows with the core area. Since fd26977 the
        cut rows under 20% place their pins on two layers of each
        direction, and ``acc`` runs at 6%, which has not been laid out.
+   * - Hold margin of inputs that enter a flop directly
+     - ``vpu_lane_in`` needed 90 hold buffers after clock tree synthesis
+       (worst -22 ps), all on the first stage of its three delay lines,
+       and its worst WC hold path after routing has 30 ps of slack
+       (174 ps of clock latency and 21 ps of library hold time against
+       the 0.20 ns minimum input delay)
+     - ``make pnr-vpu_lane_in`` at 4c281f3
+     - The minimum input delay covers a clock tree of about 0.2 ns. A
+       larger row whose tree is deeper and that registers its inputs
+       directly can need the same buffers.
    * - ``colred_col``, ``acc_slice``
      - Passed with the earlier SDC, whose minimum input delay was 0
      - ``make pnr-colred_col`` at 5b331bd, ``make pnr-acc_slice`` at

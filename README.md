@@ -82,10 +82,10 @@ counters.
 | exp, tanh and sigmoid in BF16 | 1 ULP | 0.500 ULP each | 589a89c | `make sfu-accuracy` |
 | DMA sustained rate, long load and store at 200-cycle latency, both builds | 1 beat per cycle | 1.000 | 6ed2abe | `make test-dma` |
 | Scratchpad worst wait of any requester | bounded | 15 cycles (8 for activations), proved | 187d5e2 | `make formal-spad` |
-| Worst setup slack before layout at 2.08 ns, ASAP7 slow corner, small build | 0 ns or more | 0.299 ns | 187d5e2 | `make synth` |
+| Worst setup slack before layout at 2.08 ns, ASAP7 slow corner, small build | 0 ns or more | 0.218 ns | a838706 | `make synth` |
 | The same, large build | 0 ns or more | 0.209 ns | 187d5e2 | `make synth` |
 | Layout of every unit at 2.08 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met, 34 of 58 rows pass, 22 have no result | per row | `make pnr` |
-| Gate-level checks of the small build | one top-level test on the top netlist, every unit netlist leaves reset with known control outputs | not met, 20 of 22 unit netlists pass the X check, and `gemm_s8_s8` passes with part of the top as netlists | 187d5e2, 36187e2 | `make gates` |
+| Gate-level checks of the small build | one top-level test on the top netlist, every unit netlist leaves reset with known control outputs | not met. All 24 unit and block netlists pass the X check, and `gemm_s8_s8` and `pp_softmax` pass with the datapath as netlists under the RTL top. The whole top netlist has not run a test | a838706 | `make gates-x`, `make gates-mixed`, `make gates-top` |
 | Line and branch coverage of `rtl/`, unit testbenches and small-build top-level tests | 90% of each | 98.8% of lines (3,223 of 3,263), 98.0% of branches (1,880 of 1,918), 151 of 151 cover points | 187d5e2 | `make coverage` |
 | The same with the large build's top-level tests | 90% of each | 98.5% of lines (3,186 of 3,234), 96.9% of branches (1,793 of 1,850), 151 of 151 cover points | 36187e2 | `make coverage-large` |
 | Mutants of `dv/mutants/table.csv`, small build | every survivor killed by a new test or proved equivalent, at most two waived | 100 rows, 91 killed, 9 proved equivalent, none waived | c60aca2, f98d504 | `make mutants-run`, `make mutants-equiv` |
