@@ -214,12 +214,13 @@ gates_verilator = ulimit -v $$(( $(GATES_VERILATOR_MEMORY) * 1048576 )); \
 # Every block is verilated and compiled on its own first, each run being small. Only the
 # Verilator run of the design around the blocks is a large job that can be queued alone
 $(GATES_DIR)/%/blocks/order.txt: $(GATES_DIR)/%/flat.v dv/gates/blocks.py
-	@rm -rf $(GATES_DIR)/$*/blocks
+	@rm -rf $(GATES_DIR)/$*/blocks $(GATES_DIR)/$*/obj
 	@python3 dv/gates/blocks.py --split $(GATES_DIR)/$*/split --obj $(GATES_DIR)/$*/obj \
 	  --output $(GATES_DIR)/$*/blocks $(GATES_HIER_BLOCKS)
 
+# The objects are kept when the build stops, so that a second run resumes. Verilator skips
+# a block whose inputs and options are unchanged, and make finds its objects up to date
 $(GATES_DIR)/%/obj/blocks.done: $(GATES_DIR)/%/blocks/order.txt $(GATES_MODELS)
-	@rm -rf $(GATES_DIR)/$*/obj
 	@mkdir -p $(GATES_DIR)/$*/obj; for block in $$(cat $<); do \
 	  echo "gates-$*: verilate $$block"; \
 	  $(call gates_verilator,$$block,--lib-create $$block --top-module $$block \
