@@ -215,16 +215,19 @@ Checks not run
      - ``make formal-slow`` at 1a0ba55
      - Outside CI, because its one task takes over two minutes.
    * - Top-level test on the whole small top netlist
-     - The top netlist of a838706 is synthesized and flattened, and its
-       blocks are verilated once each into libraries, but the Verilator
-       run of the logic around them (about 530,000 cells) and the tests
-       have not run. The command processor, sequencer, DMA, scratchpad,
-       feeder, registers, AXI master and scoreboard last passed
-       ``gemm_s8_s8`` as netlists at 187d5e2 and 471e8a8 (``make
-       gates-mixed``).
+     - Not run on the whole netlist. On the small top netlist of a838706
+       every repeated block and the post-processor is verilated and
+       compiled into a library of its own, each Verilator run below
+       3 GB. The Verilator run of the design around them (529,729 cells
+       in 13 modules, about 6 GB expected at the 66 to 76 bytes per byte
+       of netlist that the blocks took), its compile and the tests
+       ``gemm_s8_s8`` (seed 1021) and ``pp_softmax`` (seed 1208) have not
+       run. The command processor, sequencer, DMA, scratchpad, feeder,
+       registers, AXI master and scoreboard last passed ``gemm_s8_s8`` as
+       netlists at 187d5e2 and 471e8a8 (``make gates-mixed``).
      - ``make gates-top`` on the netlists of a838706
-     - That run needs the shared job queue for its largest Verilator
-       step, which the layouts and the large-build tests held.
+     - Its largest Verilator step must run alone among the large jobs,
+       and the layouts and the large-build tests held that slot.
    * - ``make synth`` of the large top and of the large feeder on the
        current RTL
      - ``top_large``, ``feed_tpose_large`` and ``feed_large`` were not
