@@ -142,6 +142,15 @@ Checks not run
      - State
      - Measured by
      - Reason
+   * - ``.ci/run`` alone on the RTL of the ABORT hold and the new tests
+     - The one run at d843faa shared the 8 cores with a layout pair, the
+       large-build tests and gate-level builds, and took 4,461 s and
+       266.8 CPU minutes, against 762 s and 89.4 CPU minutes alone at
+       187d5e2. The 14 new top-level tests took about 54 CPU seconds,
+       measured beside other builds.
+     - ``.ci/run`` at d843faa, coverage report again at e3dc916
+     - Its time alone, on 8 or on 2 cores, has not been measured since
+       187d5e2.
    * - Large-build top-level tests
      - 131 of 132 passed, with ``dma_load_beside_matmul`` failing, in 47
        minutes of wall time and 9,062 CPU seconds with four jobs, 1.96 GB
