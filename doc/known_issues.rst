@@ -152,20 +152,20 @@ Checks not run
      - Its time alone, on 8 or on 2 cores, has not been measured since
        187d5e2.
    * - Large-build top-level tests
-     - 131 of 132 passed, with ``dma_load_beside_matmul`` failing, in 47
-       minutes of wall time and 9,062 CPU seconds with four jobs, 1.96 GB
-       at the peak. Among them ``mm_dr7_u8_mem`` (six matmuls at K =
-       65,536 from memory) took 591,910 cycles and 1,166 CPU seconds, and
-       ``mm_dr7_u8_mem_tile`` 69,992 cycles. The six ordering tests of
-       ``jm_test_sync.cpp`` passed later. ``decode_limits``, ``err_addr_exact``, ``err_addr_high``,
-       ``address_carry``, ``decode_error_behind_engines`` and
-       ``dma_full_row`` have not run on the large build.
-     - ``make -k -j4 JOBS=4 test-top-large`` at 2091219 with
-       ``JM_TEST_TIMEOUT=7200``, ``make top-large-<test>`` at ffc3213
+     - When last read, 141 of the 158 tests had passed and
+       ``dma_load_beside_matmul`` had failed as the known failure, with
+       16 still to finish, among them ``mm_dr7_u8_mem``, ``dma_full_row``
+       and ``order_sync_random``. The 17 tests added or moved to the large
+       list with the ABORT hold and the new rules passed in separate runs
+       of the same binary, and ``abort_acted_cycle`` with seeds 7 and 8.
+       The run at 2091219 took 47 minutes with four jobs at a 1.96 GB
+       peak, and ``mm_dr7_u8_mem`` 591,910 cycles and 1,166 CPU seconds.
+     - ``make -k JOBS=6 test-top-large`` at 368dbf9 (the RTL of the
+       current tree), ``build/top-large/jm_top_tb --test <test> --seed
+       <seed>`` for the 17 tests
      - Outside CI, because the build and the runs take more than an hour.
-       The large model simulates a few hundred cycles per second. The
-       tests that have not run on the large build were added after
-       ffc3213.
+       The run shared the machine with CI and was not complete when its
+       result was recorded.
    * - Large-build array testbench
      - Passed (355 rows) inside ``make coverage-large``, not run since
      - ``make test-array-large`` at 36187e2
