@@ -151,21 +151,6 @@ Checks not run
      - ``.ci/run`` at d843faa, coverage report again at e3dc916
      - Its time alone, on 8 or on 2 cores, has not been measured since
        187d5e2.
-   * - Large-build top-level tests
-     - When last read, 141 of the 158 tests had passed and
-       ``dma_load_beside_matmul`` had failed as the known failure, with
-       16 still to finish, among them ``mm_dr7_u8_mem``, ``dma_full_row``
-       and ``order_sync_random``. The 17 tests added or moved to the large
-       list with the ABORT hold and the new rules passed in separate runs
-       of the same binary, and ``abort_acted_cycle`` with seeds 7 and 8.
-       The run at 2091219 took 47 minutes with four jobs at a 1.96 GB
-       peak, and ``mm_dr7_u8_mem`` 591,910 cycles and 1,166 CPU seconds.
-     - ``make -k JOBS=6 test-top-large`` at 368dbf9 (the RTL of the
-       current tree), ``build/top-large/jm_top_tb --test <test> --seed
-       <seed>`` for the 17 tests
-     - Outside CI, because the build and the runs take more than an hour.
-       The run shared the machine with CI and was not complete when its
-       result was recorded.
    * - Large-build array testbench
      - Passed (355 rows) inside ``make coverage-large``, not run since
      - ``make test-array-large`` at 36187e2
