@@ -62,7 +62,7 @@ The stimulus of each test is in ``dv/tests/README.rst`` (Test plan).
        specification gives no figure for loads beside a matmul. The small
        build passes.
      - ``make top-large-dma_load_beside_matmul`` at 49d8495, and failed
-       again in ``make test-top-large`` at 2091219
+       again in ``make test-top-large`` at 2091219 and 368dbf9
      - Every issued command holds one of the 8 entries of the retirement
        queue until it retires in ring order, and the matmul retires only
        after its last C line. At latency 0 the matmul and 7 loads filled
