@@ -142,7 +142,7 @@ every unit.
      - 0.52 ns
      - Latest change of an input
    * - Input, minimum
-     - 0.20 ns
+     - 0.10 ns
      - Earliest change of an input
    * - Output, maximum
      - 0.52 ns
@@ -159,13 +159,16 @@ quarter of the clock period, so the block keeps three quarters of the
 period for the logic behind an input.
 
 The minimum input delay is the partner's earliest launch, which is the
-insertion delay of its clock tree plus its clock-to-output time. The
-partner's tree is balanced with that of the block, whose layout puts its
-flops up to 0.16 ns behind the ``clk`` port at the slow corner (the
-routed AXI master, ``make pnr-axi_mst`` at commit fdf587b). A partner flop
-clocked at least 0.16 ns after the edge, with a clock-to-output time of
-at least 0.04 ns (an ASAP7 flop at the fast corner), changes its output
-0.20 ns after the edge at the earliest. An input that changes earlier
+insertion delay of its clock tree plus its clock-to-output time, both
+at the fast corner. The partner's tree is balanced with that of the
+block, whose layout puts its earliest flops 0.068 ns behind the ``clk``
+port at the fast corner and its latest 0.16 ns behind it at the slow
+corner (the routed AXI master, ``make pnr-axi_mst`` at commit fdf587b).
+A partner flop clocked 0.068 ns after the edge, with a clock-to-output
+time of 0.04 ns (an ASAP7 flop at the fast corner), changes its output
+about 0.11 ns after the edge, so the budget is 0.10 ns. Port delays are
+not set per corner, so the layout applies the same 0.10 ns at the slow
+corner, where the partner launches later. An input that changes earlier
 can break hold at a flop of the block that captures it directly, and
 the integrator must then add delay on the partner's side.
 

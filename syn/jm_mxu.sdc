@@ -1,9 +1,11 @@
 # ASAP7 libraries are in picoseconds, 480 MHz
 set clock_period 2080
 
-# port budget of the interface specification (Port timing)
+# port budget of the interface specification (Port timing). The minimum input delay is the
+# earliest launch at the fast corner, and it stands at both corners because port delays
+# cannot be set per corner
 set input_delay_max 520
-set input_delay_min 200
+set input_delay_min 100
 set output_delay_max 520
 set output_delay_min 0
 
