@@ -347,6 +347,9 @@ an error drain is in progress. STATUS.HALTED is 1 from the end of an error
 drain until CLEAR_ERROR. STATUS.ABORTING is 1 from an ABORT write until the
 abort completes.
 
+An INT_STATUS bit that an interrupt command or event sets on the same
+clock edge at which a W1C write clears it stays set.
+
 The C header ``sw/jm_mxu_regs.h`` gives these offsets, fields and the
 command layouts.
 
@@ -370,8 +373,11 @@ its fetch pointer and RING_TAIL, several ahead of execution. When ENABLE
 changes from 0 to 1, the fetch pointer is set to RING_HEAD unless commands
 fetched before ENABLE was cleared still wait (behind a blocked semaphore
 wait, for example). Those commands are not fetched again. Each runs once,
-and fetching resumes after the last of them. Clearing ENABLE
-stops further fetches; commands already fetched complete. A RING_TAIL write
+and fetching resumes after the last of them. No new fetch is requested
+from the first cycle of the response to the write that clears ENABLE. A
+fetch burst requested before that cycle is still presented on the AXI
+master, after any burst that waits for ARREADY, and the commands it reads
+run like the commands already fetched. A RING_TAIL write
 may come at any time, also while commands run and while the engine is
 halted. It only adds commands. A tail value that moves the tail backwards
 past commands not yet fetched is a software error with undefined results.
@@ -947,8 +953,11 @@ value + added value. A wait compares against the value after both. Two
 commands never write the same semaphore in one cycle.
 
 Register reads and writes complete in the order the AXI4-Lite slave
-accepts them. An ABORT write is acted upon from the cycle after its write
-response handshake on, as given under Abort.
+accepts them. A write is accepted in the cycle in which the later of its
+address and its data is taken. A read accepted in that same cycle is
+answered before the write lands and returns the values from before it,
+also when the write sets ABORT. An ABORT write is acted upon from the
+cycle after its write response handshake on, as given under Abort.
 
 Rates
 -----
@@ -1031,7 +1040,10 @@ Errors
 
 A failing command gets a FAILED record with its cause. Every command older
 than it still completes and retires normally, because the engines keep
-serving older commands. No younger command is dispatched once the failure
+serving older commands. When several commands fail, only the oldest of them
+counts as the failing command. It gets the FAILED record and is reported in
+ERR_INDEX, ERR_CAUSE and ERR_ADDR, and every younger command, failed or
+not, retires as CANCELLED. No younger command is dispatched once the failure
 is known, and younger commands that were already dispatched are stopped by
 the drain and retire as CANCELLED like the others. Once every older
 command has retired, the engine stops the array, the sequencer and the
@@ -1039,7 +1051,9 @@ DMA, accepts every outstanding read beat and write response until none is
 left, and then retires every younger command up to the RING_TAIL value at
 the time of the error as CANCELLED. It then halts: STATUS.HALTED is set,
 ERR_CAUSE, ERR_INDEX (the failing slot) and ERR_ADDR hold the error, and
-INT_STATUS bit 8 is set. RING_TAIL writes during the halt are kept. Writing
+INT_STATUS bit 8 is set. An abort that takes precedence over the drain
+(see Abort) leaves ERR_CAUSE, ERR_INDEX and ERR_ADDR at 0 and does not set
+INT_STATUS bit 8. RING_TAIL writes during the halt are kept. Writing
 CTRL.CLEAR_ERROR clears HALTED and the ERR registers and resumes fetching
 at RING_HEAD.
 
@@ -1080,7 +1094,9 @@ stays valid with its payload unchanged until it is accepted, as AXI4
 requires. Such a burst counts as issued before the abort: the data beats
 of a read are taken and discarded, and the W beats of a write are sent and
 its B response taken. STATUS.ABORTING stays 1 until every such burst has
-completed.
+completed. Rows already on their way to the array still enter it, and are
+counted in ACTIVE, up to cycle t+2. No row enters the array from cycle t+3
+on.
 
 An abort while idle has nothing to stop and retires the commands between
 RING_HEAD and RING_TAIL as ABORTED without delay. This holds also while
@@ -1099,8 +1115,9 @@ already handed to the AXI master is presented on it. This takes up to three
 AR handshakes and up to three AW handshakes, and also the handshakes and B
 responses of any record writes queued ahead of a semaphore signal write.
 While ARREADY or AWREADY is held low the response therefore waits, and no
-register read is accepted until it has been given. With nothing waiting,
-the response comes one cycle later than that of any other register write.
+later register read is accepted until it has been given. With nothing
+waiting, the response comes one cycle later than that of any other
+register write.
 
 Numerics
 --------
@@ -1185,8 +1202,9 @@ INT32 output writes the 32-bit sum as it is. For any other output, an
 integer sum is first converted to FP32 (round-to-nearest-even, as signed or
 unsigned). With chan_scale the value is multiplied by the FP32 scale of its
 column, and with bias the column's FP32 bias is added, each a rounded FP32
-operation. The result is converted with round-to-nearest-even to FP32, BF16,
-E4M3, E5M2 or INT8. In saturate mode (ovf_nan = 0) an overflow gives the
+operation, and the special function of the matmul is then applied, as in a
+post-process. The result is converted with round-to-nearest-even to FP32,
+BF16, E4M3, E5M2 or INT8. In saturate mode (ovf_nan = 0) an overflow gives the
 finite value of largest magnitude with the sign of the value, and NaN
 gives 0 for INT8. For INT8 that value is 127 (0x7F) above the range and
 -128 (0x80) below it. In NaN mode (ovf_nan = 1) an overflow gives NaN for
