@@ -984,7 +984,10 @@ request.
      - 1 per cycle
      - 1 per cycle
    * - Matmul drain, every output format (raw INT32, FP32, BF16, E4M3,
-       E5M2, INT8), with or without channel scale, bias and a function
+       E5M2, INT8), with or without channel scale, bias and a function.
+       With C in memory, only while the store of each C buffer of T rows
+       (Staging region) completes, up to its last write response, within
+       the drain of the other buffer
      - 1 beat of L columns per cycle, so a tile row of n columns takes
        ceil(n/L) cycles
      - same
@@ -997,7 +1000,8 @@ request.
    * - Post-process with row_max or row_sum
      - 1 idle cycle after every fourth beat of a row
      - 1 source beat per cycle
-   * - DMA load or store at up to 200 cycles of memory latency
+   * - DMA load or store of the shapes given below, at up to 200 cycles
+       of memory latency
      - 1 data beat per cycle
      - 1 data beat per cycle
 
@@ -1006,6 +1010,27 @@ likewise L values of a source row in any input format, so a row of n
 values takes ceil(n/L) beats whether it holds FP32, INT32 or BF16 values.
 On the small build, for example, an FP32 row of 5 values is two beats and
 a BF16 row of 16 values four.
+
+The memory latency L of the DMA row is counted from the AR handshake to
+the first R beat and from the last W beat to the B response. At most 64
+read and 32 write bursts are outstanding, and a burst of b beats keeps its
+place for up to L + b + 8 cycles, from its issue to the issue of the burst
+that takes the place next. A load therefore keeps one beat per cycle while
+its bursts average at least (L + 8)/63 beats, and a store while its bursts
+average at least (L + 8)/31 beats. At L = 200 these are 4 beats for a load
+(256 bytes on the large build, 64 bytes on the small build) and 7 beats for
+a store (448 and 112 bytes). A burst ends at the end of its row and at
+every 1 KiB boundary of the memory address for a load, or at every 512-byte
+boundary for a store.
+
+On the scratchpad side a row takes one cycle for every line that it
+touches, and a line that a load writes only in part holds its bank for two
+cycles. The figure therefore also requires that no row touches more
+scratchpad lines than it has bus beats and that no two rows of a load share
+a scratchpad line. A load on the large build whose scratchpad rows start
+off a line boundary can need one line write more per row than it has
+beats, and one-beat rows packed into shared lines on the small build load
+below the figure.
 
 Errors
 ------
