@@ -347,6 +347,9 @@ an error drain is in progress. STATUS.HALTED is 1 from the end of an error
 drain until CLEAR_ERROR. STATUS.ABORTING is 1 from an ABORT write until the
 abort completes.
 
+An INT_STATUS bit that an interrupt command or event sets on the same
+clock edge at which a W1C write clears it stays set.
+
 The C header ``sw/jm_mxu_regs.h`` gives these offsets, fields and the
 command layouts.
 
@@ -370,8 +373,11 @@ its fetch pointer and RING_TAIL, several ahead of execution. When ENABLE
 changes from 0 to 1, the fetch pointer is set to RING_HEAD unless commands
 fetched before ENABLE was cleared still wait (behind a blocked semaphore
 wait, for example). Those commands are not fetched again. Each runs once,
-and fetching resumes after the last of them. Clearing ENABLE
-stops further fetches; commands already fetched complete. A RING_TAIL write
+and fetching resumes after the last of them. No new fetch is requested
+from the first cycle of the response to the write that clears ENABLE. A
+fetch burst requested before that cycle is still presented on the AXI
+master, after any burst that waits for ARREADY, and the commands it reads
+run like the commands already fetched. A RING_TAIL write
 may come at any time, also while commands run and while the engine is
 halted. It only adds commands. A tail value that moves the tail backwards
 past commands not yet fetched is a software error with undefined results.
@@ -947,8 +953,11 @@ value + added value. A wait compares against the value after both. Two
 commands never write the same semaphore in one cycle.
 
 Register reads and writes complete in the order the AXI4-Lite slave
-accepts them. An ABORT write is acted upon from the cycle after its write
-response handshake on, as given under Abort.
+accepts them. A write is accepted in the cycle in which the later of its
+address and its data is taken. A read accepted in that same cycle is
+answered before the write lands and returns the values from before it,
+also when the write sets ABORT. An ABORT write is acted upon from the
+cycle after its write response handshake on, as given under Abort.
 
 Rates
 -----
@@ -975,7 +984,10 @@ request.
      - 1 per cycle
      - 1 per cycle
    * - Matmul drain, every output format (raw INT32, FP32, BF16, E4M3,
-       E5M2, INT8), with or without channel scale, bias and a function
+       E5M2, INT8), with or without channel scale, bias and a function.
+       With C in memory, only while the store of each C buffer of T rows
+       (Staging region) completes, up to its last write response, within
+       the drain of the other buffer
      - 1 beat of L columns per cycle, so a tile row of n columns takes
        ceil(n/L) cycles
      - same
@@ -988,7 +1000,8 @@ request.
    * - Post-process with row_max or row_sum
      - 1 idle cycle after every fourth beat of a row
      - 1 source beat per cycle
-   * - DMA load or store at up to 200 cycles of memory latency
+   * - DMA load or store of the shapes given below, at up to 200 cycles
+       of memory latency
      - 1 data beat per cycle
      - 1 data beat per cycle
 
@@ -997,6 +1010,27 @@ likewise L values of a source row in any input format, so a row of n
 values takes ceil(n/L) beats whether it holds FP32, INT32 or BF16 values.
 On the small build, for example, an FP32 row of 5 values is two beats and
 a BF16 row of 16 values four.
+
+The memory latency L of the DMA row is counted from the AR handshake to
+the first R beat and from the last W beat to the B response. At most 64
+read and 32 write bursts are outstanding, and a burst of b beats keeps its
+place for up to L + b + 8 cycles, from its issue to the issue of the burst
+that takes the place next. A load therefore keeps one beat per cycle while
+its bursts average at least (L + 8)/63 beats, and a store while its bursts
+average at least (L + 8)/31 beats. At L = 200 these are 4 beats for a load
+(256 bytes on the large build, 64 bytes on the small build) and 7 beats for
+a store (448 and 112 bytes). A burst ends at the end of its row and at
+every 1 KiB boundary of the memory address for a load, or at every 512-byte
+boundary for a store.
+
+On the scratchpad side a row takes one cycle for every line that it
+touches, and a line that a load writes only in part holds its bank for two
+cycles. The figure therefore also requires that no row touches more
+scratchpad lines than it has bus beats and that no two rows of a load share
+a scratchpad line. A load on the large build whose scratchpad rows start
+off a line boundary can need one line write more per row than it has
+beats, and one-beat rows packed into shared lines on the small build load
+below the figure.
 
 Errors
 ------
@@ -1031,7 +1065,10 @@ Errors
 
 A failing command gets a FAILED record with its cause. Every command older
 than it still completes and retires normally, because the engines keep
-serving older commands. No younger command is dispatched once the failure
+serving older commands. When several commands fail, only the oldest of them
+counts as the failing command. It gets the FAILED record and is reported in
+ERR_INDEX, ERR_CAUSE and ERR_ADDR, and every younger command, failed or
+not, retires as CANCELLED. No younger command is dispatched once the failure
 is known, and younger commands that were already dispatched are stopped by
 the drain and retire as CANCELLED like the others. Once every older
 command has retired, the engine stops the array, the sequencer and the
@@ -1039,7 +1076,9 @@ DMA, accepts every outstanding read beat and write response until none is
 left, and then retires every younger command up to the RING_TAIL value at
 the time of the error as CANCELLED. It then halts: STATUS.HALTED is set,
 ERR_CAUSE, ERR_INDEX (the failing slot) and ERR_ADDR hold the error, and
-INT_STATUS bit 8 is set. RING_TAIL writes during the halt are kept. Writing
+INT_STATUS bit 8 is set. An abort that takes precedence over the drain
+(see Abort) leaves ERR_CAUSE, ERR_INDEX and ERR_ADDR at 0 and does not set
+INT_STATUS bit 8. RING_TAIL writes during the halt are kept. Writing
 CTRL.CLEAR_ERROR clears HALTED and the ERR registers and resumes fetching
 at RING_HEAD.
 
@@ -1080,7 +1119,9 @@ stays valid with its payload unchanged until it is accepted, as AXI4
 requires. Such a burst counts as issued before the abort: the data beats
 of a read are taken and discarded, and the W beats of a write are sent and
 its B response taken. STATUS.ABORTING stays 1 until every such burst has
-completed.
+completed. Rows already on their way to the array still enter it, and are
+counted in ACTIVE, up to cycle t+2. No row enters the array from cycle t+3
+on.
 
 An abort while idle has nothing to stop and retires the commands between
 RING_HEAD and RING_TAIL as ABORTED without delay. This holds also while
@@ -1099,8 +1140,9 @@ already handed to the AXI master is presented on it. This takes up to three
 AR handshakes and up to three AW handshakes, and also the handshakes and B
 responses of any record writes queued ahead of a semaphore signal write.
 While ARREADY or AWREADY is held low the response therefore waits, and no
-register read is accepted until it has been given. With nothing waiting,
-the response comes one cycle later than that of any other register write.
+later register read is accepted until it has been given. With nothing
+waiting, the response comes one cycle later than that of any other
+register write.
 
 Numerics
 --------
@@ -1185,8 +1227,9 @@ INT32 output writes the 32-bit sum as it is. For any other output, an
 integer sum is first converted to FP32 (round-to-nearest-even, as signed or
 unsigned). With chan_scale the value is multiplied by the FP32 scale of its
 column, and with bias the column's FP32 bias is added, each a rounded FP32
-operation. The result is converted with round-to-nearest-even to FP32, BF16,
-E4M3, E5M2 or INT8. In saturate mode (ovf_nan = 0) an overflow gives the
+operation, and the special function of the matmul is then applied, as in a
+post-process. The result is converted with round-to-nearest-even to FP32,
+BF16, E4M3, E5M2 or INT8. In saturate mode (ovf_nan = 0) an overflow gives the
 finite value of largest magnitude with the sign of the value, and NaN
 gives 0 for INT8. For INT8 that value is 127 (0x7F) above the range and
 -128 (0x80) below it. In NaN mode (ovf_nan = 1) an overflow gives NaN for
