@@ -18,6 +18,7 @@ module tb_spad
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
   localparam int unsigned SPAD_BYTES = jm_spad_bytes(BUILD);
   localparam int unsigned LINES = SPAD_BYTES / LINE_BYTES;
+  localparam int unsigned BANK_LINES = LINES / BANKS;
   localparam int unsigned LINE_ADDR_W = $clog2(LINES);
   localparam int unsigned INDEX_W = LINE_ADDR_W - BANK_W;
   localparam int unsigned WAIT_LIMIT = 15;
@@ -28,8 +29,11 @@ module tb_spad
   localparam int unsigned DRAIN_CYCLES = 64;
   localparam int unsigned RESET_PHASES = 6;
   localparam int unsigned QUIET_CYCLES = 2 * SPAD_RD_LAT;
-  localparam int unsigned WATCHDOG_CYCLES = RUN_CYCLES + 2 * LINES + 4 * DRAIN_CYCLES;
+  localparam int unsigned WATCHDOG_CYCLES =
+      RUN_CYCLES + 2 * LINES + WIDEN_CYCLES + 32 * PINNED_READS + 4 * DRAIN_CYCLES;
   localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned WIDEN_CYCLES = 2048;
+  localparam int unsigned PINNED_READS = 8;
   localparam logic [PORTS-1:0] WRITE_PORTS = (PORTS'(1) << SPAD_DMA_WR) | (PORTS'(1) << SPAD_PP_WR);
 
   typedef enum int unsigned {
@@ -45,6 +49,8 @@ module tb_spad
     STAGE_TOUCH,
     STAGE_QUIET,
     STAGE_READBACK,
+    STAGE_WIDEN,
+    STAGE_PINNED,
     STAGE_DRAIN
   } stage_e;
 
@@ -126,6 +132,19 @@ module tb_spad
   longint unsigned parallel_cycles;
   int unsigned partial_cycle;
   longint unsigned all_seven_cycles;
+  int unsigned widen_left;
+  int unsigned widen_write_next;
+  logic [BANK_W-1:0] widen_write_bank;
+  int unsigned widen_read_next;
+  int unsigned widen_writes;
+  int unsigned widen_write_refusals;
+  int unsigned widen_reads;
+  int unsigned widen_read_refusals;
+  int unsigned widen_conflicts;
+  int unsigned pinned_left;
+  int unsigned pinned_read_wait;
+  int unsigned pinned_reads;
+  int unsigned pinned_write_refusals;
 
   function automatic int unsigned wait_limit(input int unsigned port);
     return (port == int'(SPAD_FEED_ACT)) ? FEED_ACT_WAIT_LIMIT : WAIT_LIMIT;
@@ -543,10 +562,150 @@ module tb_spad
       end
     end
     if (done) begin
-      stage = STAGE_DRAIN;
-      finish_cycle = cycle + DRAIN_CYCLES;
+      start_widen();
+    end else begin
+      readback_step(1'b0);
     end
-    readback_step(1'b0);
+  endtask
+
+  // Widening post-process: a full write every cycle, and a read every second cycle placed on
+  // the bank of the write presented beside it. Write lines ascend from the middle of the
+  // scratchpad and skip a line on the bank of the line before (never two in a row under this
+  // hash), so the write leaves the read's bank in the next cycle.
+  task automatic start_widen();
+    stage = STAGE_WIDEN;
+    widen_left = WIDEN_CYCLES;
+    widen_write_next = LINES / 2;
+    widen_write_bank = ~bank_of(LINE_ADDR_W'(LINES / 2));
+    widen_read_next = 0;
+    req_valid <= '0;
+    widen_present();
+  endtask
+
+  task automatic widen_step();
+    int unsigned write_port;
+    int unsigned read_port;
+    logic same_bank;
+    write_port = int'(SPAD_PP_WR);
+    read_port  = int'(SPAD_PP_RD);
+    same_bank  = bank_of(req[write_port].line) == bank_of(req[read_port].line);
+
+    if (req_valid[write_port]) begin
+      if (req_ready[write_port]) begin
+        widen_writes++;
+      end else begin
+        widen_write_refusals++;
+      end
+    end
+    if (req_valid[read_port]) begin
+      if (req_ready[read_port]) begin
+        widen_reads++;
+      end else begin
+        widen_read_refusals++;
+      end
+    end
+    if (req_valid[write_port] && req_valid[read_port] && same_bank) begin
+      widen_conflicts++;
+    end
+
+    if (widen_left != 0) begin
+      widen_present();
+    end else if ((req_valid & ~req_ready) == '0) begin
+      req_valid <= '0;
+      start_pinned();
+    end else begin
+      req_valid <= req_valid & ~req_ready;
+    end
+  endtask
+
+  task automatic widen_present();
+    int unsigned write_port;
+    int unsigned read_port;
+    logic [LINE_ADDR_W-1:0] write_line;
+    logic [INDEX_W-1:0] read_index;
+    write_port = int'(SPAD_PP_WR);
+    read_port  = int'(SPAD_PP_RD);
+    widen_left--;
+
+    if (!req_valid[write_port] || req_ready[write_port]) begin
+      write_line = LINE_ADDR_W'(widen_write_next);
+      if (bank_of(write_line) == widen_write_bank) begin
+        write_line++;
+      end
+      widen_write_next = int'(write_line);
+      widen_write_bank = bank_of(write_line);
+      req_valid[write_port] <= 1'b1;
+      req[write_port] <= line_request(write_port, write_line);
+      widen_write_next++;
+    end else begin
+      write_line = req[write_port].line;
+    end
+
+    if (!req_valid[read_port] || req_ready[read_port]) begin
+      if (widen_left % 2 == 1) begin
+        req_valid[read_port] <= 1'b1;
+        read_index = INDEX_W'(widen_read_next % (BANK_LINES / 2));
+        req[read_port] <= line_request(read_port, line_in_bank(bank_of(write_line), read_index));
+        widen_read_next++;
+      end else begin
+        req_valid[read_port] <= 1'b0;
+      end
+    end
+  endtask
+
+  // A read held on the bank of a stream of writes must win once it is urgent. The reads and
+  // writes all stay on bank 1.
+  task automatic start_pinned();
+    stage = STAGE_PINNED;
+    pinned_left = PINNED_READS;
+    pinned_read_wait = 0;
+  endtask
+
+  task automatic pinned_step();
+    int unsigned write_port;
+    int unsigned read_port;
+    logic [INDEX_W-1:0] write_index;
+    write_port = int'(SPAD_PP_WR);
+    read_port  = int'(SPAD_PP_RD);
+
+    if (req_valid[write_port] && !req_ready[write_port]) begin
+      pinned_write_refusals++;
+    end
+    if (req_valid[read_port]) begin
+      if (req_ready[read_port]) begin
+        pinned_reads++;
+        if (pinned_read_wait != SPAD_WAIT_BOUND) begin
+          report($sformatf(
+                 "pinned read accepted after %0d refused cycles, expected %0d",
+                 pinned_read_wait,
+                 SPAD_WAIT_BOUND
+                 ));
+        end
+        pinned_read_wait = 0;
+        pinned_left--;
+      end else begin
+        pinned_read_wait++;
+      end
+    end
+
+    if (pinned_left == 0) begin
+      req_valid <= req_valid & ~req_ready;
+      if ((req_valid & ~req_ready) == '0) begin
+        stage = STAGE_DRAIN;
+        finish_cycle = cycle + DRAIN_CYCLES;
+      end
+      return;
+    end
+
+    if (!req_valid[write_port] || req_ready[write_port]) begin
+      req_valid[write_port] <= 1'b1;
+      write_index = INDEX_W'(BANK_LINES / 2 + $urandom_range(BANK_LINES / 2 - 1));
+      req[write_port] <= line_request(write_port, line_in_bank(BANK_W'(1), write_index));
+    end
+    if (!req_valid[read_port] || req_ready[read_port]) begin
+      req_valid[read_port] <= 1'b1;
+      req[read_port] <= line_request(read_port, line_in_bank(BANK_W'(1), INDEX_W'(pinned_left)));
+    end
   endtask
 
   task automatic summary();
@@ -567,6 +726,28 @@ module tb_spad
     $display("resets in traffic: %0d, first-cycle requests on free banks accepted: %0d of %0d",
              traffic_resets, first_cycle_accepts, first_cycle_requests);
     $display("lines read back after a reset without traffic: %0d of %0d", readback_next, LINES);
+    $display("widening post-process: %0d conflicts, writes %0d refused %0d, reads %0d refused %0d",
+             widen_conflicts, widen_writes, widen_write_refusals, widen_reads, widen_read_refusals);
+    $display("reads pinned beside writes: %0d accepted, writes refused %0d", pinned_reads,
+             pinned_write_refusals);
+    if (widen_write_refusals != 0) begin
+      report($sformatf(
+             "post-processor write refused %0d times beside its own read", widen_write_refusals));
+    end
+    if (widen_conflicts < WIDEN_CYCLES / 2) begin
+      report($sformatf("widening post-process met only %0d bank conflicts", widen_conflicts));
+    end
+    if (widen_writes != WIDEN_CYCLES || widen_reads != WIDEN_CYCLES / 2) begin
+      report($sformatf(
+             "widening post-process took %0d writes and %0d reads in %0d cycles",
+             widen_writes,
+             widen_reads,
+             WIDEN_CYCLES
+             ));
+    end
+    if (pinned_reads != PINNED_READS || pinned_write_refusals != PINNED_READS) begin
+      report("pinned reads incomplete");
+    end
     if (traffic_resets == 0 || first_cycle_requests == 0 || readback_next != LINES) begin
       report("reset sequences incomplete");
     end
@@ -593,6 +774,13 @@ module tb_spad
     urgent_accepts = 0;
     parallel_cycles = 0;
     all_seven_cycles = 0;
+    widen_writes = 0;
+    widen_write_refusals = 0;
+    widen_reads = 0;
+    widen_read_refusals = 0;
+    widen_conflicts = 0;
+    pinned_reads = 0;
+    pinned_write_refusals = 0;
     for (int port = 0; port < PORTS; port++) begin
       wait_count[port] = 0;
       max_wait[port] = 0;
@@ -643,6 +831,8 @@ module tb_spad
         STAGE_TOUCH: touch_step();
         STAGE_QUIET: quiet_step();
         STAGE_READBACK: finish_readback();
+        STAGE_WIDEN: widen_step();
+        STAGE_PINNED: pinned_step();
         default: req_valid <= '0;
       endcase
 
