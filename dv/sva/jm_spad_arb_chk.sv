@@ -50,6 +50,11 @@ module jm_spad_arb_chk
       (!busy && (urgent_request == '0) && (feed_request != '0)) |-> (arb_port_grant == first_feed))
   else $error("spad feeder order broken: feeder %b grant %b", feed_request, arb_port_grant);
 
+  // post-processor read behind its own write until urgent
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (port_arb_request[SPAD_PP_WR] && !port_arb_urgent[SPAD_PP_RD]) |-> !arb_port_grant[SPAD_PP_RD])
+  else $error("spad post-processor read granted over its own write before turning urgent");
+
   // two ports asking for this bank in one cycle, every pair
   covergroup cg_conflict with function sample (int unsigned pair);
     cp_pair: coverpoint pair {

@@ -12,12 +12,14 @@ module jm_spad_arb
   localparam int unsigned PORTS = SPAD_REQUESTERS;
   localparam logic [PORTS-1:0] FEED_PORTS =
       (PORTS'(1) << SPAD_FEED_ACT) | (PORTS'(1) << SPAD_FEED_WT) | (PORTS'(1) << SPAD_FEED_SCALE);
+  localparam logic [PORTS-1:0] PP_RD_PORT = PORTS'(1) << SPAD_PP_RD;
 
   logic busy_q;
   logic [PORTS-1:0] rotate_above_q;
   logic [PORTS-1:0] urgent_request;
   logic [PORTS-1:0] feed_request;
   logic [PORTS-1:0] other_request;
+  logic [PORTS-1:0] yield_request;
   logic [PORTS-1:0] urgent_grant;
   logic [PORTS-1:0] feed_grant;
   logic [PORTS-1:0] other_grant;
@@ -38,10 +40,14 @@ module jm_spad_arb
     return (|(vector & above)) ? lowest(vector & above) : lowest(vector);
   endfunction
 
+  // A widening post-process writes one line per source beat and has no slack there, so the
+  // post-processor's read yields the bank to its own write until the read turns urgent.
+  assign yield_request = port_arb_request[SPAD_PP_WR] ? PP_RD_PORT : '0;
+
   // request classes
   assign urgent_request = port_arb_request & port_arb_urgent;
   assign feed_request = port_arb_request & FEED_PORTS;
-  assign other_request = port_arb_request & ~FEED_PORTS;
+  assign other_request = port_arb_request & ~FEED_PORTS & ~yield_request;
 
   assign urgent_grant = rotate_pick(urgent_request, rotate_above_q);
   assign feed_grant = lowest(feed_request);

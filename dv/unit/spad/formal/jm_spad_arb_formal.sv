@@ -84,7 +84,16 @@ module jm_spad_arb_formal
       end
       assert (refused_q[SPAD_FEED_ACT] <= COUNT_W'(FEED_ACT_WAIT_WORST));
       cover (refused_q[SPAD_DMA_RD] == COUNT_W'(WAIT_WORST));
+      cover (refused_q[SPAD_PP_RD] == COUNT_W'(WAIT_WORST));
       cover (refused_q[SPAD_FEED_ACT] == COUNT_W'(FEED_ACT_WAIT_WORST));
+    end
+  end
+
+  // post-processor read behind its own write until urgent
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (!(request_valid[SPAD_PP_WR] && !urgent[SPAD_PP_RD] && grant[SPAD_PP_RD]));
+      cover (request_valid[SPAD_PP_WR] && grant[SPAD_PP_RD]);
     end
   end
 
