@@ -87,9 +87,11 @@ Each bank arbiter picks one request per cycle in three classes.
 
 1. Urgent requests, in round-robin order. A request becomes urgent after it has been refused for SPAD_WAIT_BOUND (8) cycles.
 2. Feeder requests, activations before weights before scales.
-3. Other requests, in round-robin order.
+3. Other requests, in round-robin order. The post-processor read is left out of this class while the post-processor write requests the same bank.
 
 The round-robin pointer is shared by classes 1 and 3 and moves past every port it grants. Feeder ports age like the others, so activations cannot starve weights or scales. Nothing is granted in the merge cycle of a partial write.
+
+A post-process from BF16 to FP32 on the large build writes one destination line per source beat and reads one source line every second beat. A refused write cycle is therefore lost, while a refused read cycle is taken from the slack of the read side. The post-processor read yields to the post-processor write for this reason. It keeps aging, so it is granted when the write moves to another bank or, after SPAD_WAIT_BOUND refused cycles, as an urgent request ahead of the write.
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +104,7 @@ The round-robin pointer is shared by classes 1 and 3 and moves past every port i
      - 15
 
 
-Both bounds are proved by ``make formal-spad`` (task prove) on one arbiter with its age counters, and cover traces reach them (task cover). A request is therefore accepted no later than its 16th cycle of valid. ``jm_spad_chk``, bound to ``jm_spad``, asserts the same bound on every port in every simulation ("spad port waited cycles").
+Both bounds are proved by ``make formal-spad`` (task prove) on one arbiter with its age counters, and cover traces reach them (task cover) for the DMA read, the post-processor read and the feeder activations. The same task proves that the post-processor read is never granted over the post-processor write before it is urgent, and a cover trace grants an urgent post-processor read beside the write. A request is therefore accepted no later than its 16th cycle of valid. ``jm_spad_chk``, bound to ``jm_spad``, asserts the same bound on every port in every simulation ("spad port waited cycles").
 
 RAM wrapper
 -----------
@@ -145,6 +147,10 @@ RAM wrapper
 Verification
 ------------
 
-``make test-spad`` runs the unit testbench on both builds with seeds 1, 2 and 3, and the wrapper testbench at 70 x 600 and 512 x 1024. The unit testbench drives all seven ports at once with random valid patterns, masks and addresses concentrated on a few banks, and compares every read with a byte-array reference. It checks the latency, the response order, write visibility and the worst wait of each port, and it counts cycles in which all seven ports are accepted on separate banks. Eight times per run the scratchpad is reset in the middle of traffic, and every port then presents a request in the first cycle after release, which must be accepted when its bank is free. After the random run every line is written, the scratchpad is reset with no transfer in flight, and every line is read back unchanged. The bound checkers cover the handshake of every port, one grant per bank per cycle, the arbitration classes, the merge cycle, the response count and the address range. ``jm_spad_bank_chk`` also asserts that a merge write takes its read data in the cycle after the read.
+``make test-spad`` runs the unit testbench on both builds with seeds 1, 2 and 3, and the wrapper testbench at 70 x 600 and 512 x 1024. The unit testbench drives all seven ports at once with random valid patterns, masks and addresses concentrated on a few banks, and compares every read with a byte-array reference. It checks the latency, the response order, write visibility and the worst wait of each port, and it counts cycles in which all seven ports are accepted on separate banks. Eight times per run the scratchpad is reset in the middle of traffic, and every port then presents a request in the first cycle after release, which must be accepted when its bank is free. After the random run every line is written, the scratchpad is reset with no transfer in flight, and every line is read back unchanged.
+
+The post-processor ports then run 2,048 cycles in the pattern of a widening post-process. A full write is presented in every cycle on ascending lines, and a read in every second cycle on the bank of the write beside it, so every read meets a bank conflict. All 2,048 writes must be accepted without a refused cycle and all 1,024 reads must be accepted in the same 2,048 cycles. Eight reads are then held on one bank beside a stream of writes to that bank, and each must be accepted after exactly SPAD_WAIT_BOUND refused cycles.
+
+The bound checkers cover the handshake of every port, one grant per bank per cycle, the arbitration classes, the yield of the post-processor read, the merge cycle, the response count and the address range. ``jm_spad_bank_chk`` also asserts that a merge write takes its read data in the cycle after the read.
 
 The simulation model of fakeram7_256x256 in ``dv/models`` drives its read word only in the cycle after a read. In every later cycle, including the cycle after a write, it drives noise that changes each cycle under Verilator and X under Icarus Verilog, so any user that expects a held output reads wrong data. The wrapper testbench compares read data in the cycle after each read only.
