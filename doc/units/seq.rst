@@ -27,7 +27,7 @@ The sequencer (``jm_seq``) expands one decoded matmul into accumulator tiles, K 
    * - ``jm_seq_dma``
      - DMA queue with C stores ahead of prefetch, kinds of the descriptors in flight, landed groups
    * - ``jm_seq_done``
-     - command done, first error of a job
+     - command done, failed jobs and their reports
    * - ``jm_seq_pkg``
      - plan, group, store and tracking records
 
@@ -392,4 +392,8 @@ Measured in the block
 Errors and abort
 ----------------
 
-A prefetch or store completion with an error ends the command at once with that cause and address in ``seq_cmd_done``. No further group, take or pass is started, and later completions of the same job are dropped until the abort that the command processor then asserts. While ``cmd_eng_abort`` is asserted the plan, both walks, every queue and every credit are reset and no request, take, pass, drain or done is issued. ``seq_cmd_idle`` is asserted when no command is held, every queue is empty, every A and B buffer is free and the feeder, accumulator and post-processor report idle.
+The first prefetch or store completion with an error marks its job as failed, and its cause and address become the job's report. From the next cycle on no further group, take or pass is started, no prefetch is offered to the DMA, and no C store of a failed job is offered. A descriptor that was already on offer stays there until the DMA takes it. Later completions of a failed job are dropped.
+
+The report waits in the done queue until no descriptor of its job is on offer or in the DMA. ``jm_seq_dma`` counts the descriptors of each job (by its retirement queue entry) from acceptance to completion. Because a load completes after its last scratchpad write and a store after its last write response, the FAILED record that follows ``seq_cmd_done`` is written only after every burst of the matmul has ended. The DMA walks the later descriptors of a failed job without bursts (doc/units/dma.rst, Completions), so the wait is short. The done queue holds four reports, one for each job that can have descriptors in flight, and reports of other jobs that reach it after a waiting failure wait behind it.
+
+While ``cmd_eng_abort`` is asserted the plan, both walks, every queue and every credit are reset and no request, take, pass, drain or done is issued. ``seq_cmd_idle`` is asserted when no command is held, every queue is empty, every A and B buffer is free and the feeder, accumulator and post-processor report idle.

@@ -392,6 +392,8 @@ module jm_seq
   );
 
   // DMA queue and completions
+  logic [JOBS-1:0] failed;
+  logic [JOBS-1:0] job_busy;
   logic request_valid;
   logic dma_done;
   jm_seq_request_t request_head;
@@ -400,6 +402,8 @@ module jm_seq
       .clk               (clk),
       .rst_n             (rst_n),
       .abort             (abort),
+      .stop              (stop),
+      .failed            (failed),
       .store_valid       (store_valid),
       .store_pop         (store_pop),
       .store_desc        (store_desc),
@@ -419,7 +423,8 @@ module jm_seq
       .c_credit_return   (c_credit_return),
       .c_return_units    (c_return_units),
       .group_landed      (landed),
-      .group_consume     (group_consume)
+      .group_consume     (group_consume),
+      .job_busy          (job_busy)
   );
 
   // command done
@@ -434,7 +439,9 @@ module jm_seq
       .dma_done          (dma_done),
       .dma_seq_done      (dma_seq_done),
       .request_head      (request_head),
+      .job_busy          (job_busy),
       .stop              (stop),
+      .failed            (failed),
       .busy              (done_busy),
       .seq_cmd_done_valid(seq_cmd_done_valid),
       .seq_cmd_done      (seq_cmd_done)

@@ -5,6 +5,8 @@ module jm_seq_dma
     input logic clk,
     input logic rst_n,
     input logic abort,
+    input logic stop,
+    input logic [JOBS-1:0] failed,
 
     input  logic            store_valid,
     output logic            store_pop,
@@ -31,10 +33,13 @@ module jm_seq_dma
     output c_unit_t         c_return_units,
 
     output logic group_landed,
-    input  logic group_consume
+    input  logic group_consume,
+
+    output logic [JOBS-1:0] job_busy
 );
 
   localparam int unsigned REQUEST_DEPTH = 8;
+  localparam int unsigned INFLIGHT_W = $clog2(REQUEST_DEPTH + 1);
 
   logic request_room;
   logic request_push;
@@ -42,6 +47,8 @@ module jm_seq_dma
   logic offer_hold_q;
   logic offer_store_q;
   logic pick_store;
+  logic store_open;
+  logic fetch_open;
   logic [2:0] landed_q;
   logic [2:0] consumed_q;
 
@@ -50,12 +57,18 @@ module jm_seq_dma
   logic [$clog2(REQUEST_DEPTH+1)-1:0] request_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A failed job offers no new descriptor, and after any failure no prefetch is offered. A
+  // descriptor already on offer stays until taken, because the DMA port must not drop it.
+  assign store_open = store_valid && (!failed[store_desc.job.id] || offer_hold_q);
+  assign fetch_open = !stop || offer_hold_q;
+
   // C stores ahead of prefetch, a descriptor on offer keeps its source until taken
-  assign pick_store = offer_hold_q ? offer_store_q : store_valid;
-  assign seq_dma_desc_valid = (pick_store ? store_valid : fetch_valid) && request_room && !abort;
+  assign pick_store = offer_hold_q ? offer_store_q : store_open;
+  assign seq_dma_desc_valid = (pick_store ? store_open : fetch_valid && fetch_open) && request_room
+      && !abort;
   assign request_push = seq_dma_desc_valid && seq_dma_desc_ready;
   assign store_pop = request_push && pick_store;
-  assign fetch_ready = request_room && seq_dma_desc_ready && !pick_store && !abort;
+  assign fetch_ready = request_room && seq_dma_desc_ready && !pick_store && fetch_open && !abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,5 +130,31 @@ module jm_seq_dma
   end
 
   assign group_landed = (landed_q != consumed_q);
+
+  // descriptors of each job in the DMA, and the one on offer
+  logic [JOBS-1:0][INFLIGHT_W-1:0] inflight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else if (abort) begin
+      inflight_q <= '0;
+    end else begin
+      for (int unsigned job = 0; job < JOBS; job++) begin
+        if ((request_push && (seq_dma_desc.job.id == CMD_ID_W'(job)))
+            != (dma_done && (dma_seq_done.job.id == CMD_ID_W'(job)))) begin
+          inflight_q[job] <= (dma_done && (dma_seq_done.job.id == CMD_ID_W'(job))) ?
+              inflight_q[job] - 1'b1 : inflight_q[job] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned job = 0; job < JOBS; job++) begin
+      job_busy[job] = (inflight_q[job] != '0)
+          || (seq_dma_desc_valid && (seq_dma_desc.job.id == CMD_ID_W'(job)));
+    end
+  end
 
 endmodule

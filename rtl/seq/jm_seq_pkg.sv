@@ -5,6 +5,9 @@ package jm_seq_pkg;
   localparam int unsigned LOG_W = 5;
   localparam int unsigned COUNT_W = 24;
 
+  // jobs told apart by their retirement queue entry
+  localparam int unsigned JOBS = 1 << CMD_ID_W;
+
   // the two C buffers are one ring of C_UNITS units of T / 16 rows each
   localparam int unsigned C_UNITS = 32;
   localparam int unsigned C_UNITS_LOG2 = $clog2(C_UNITS);

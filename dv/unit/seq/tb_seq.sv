@@ -654,13 +654,33 @@ module tb_seq
   jm_dma_desc_t error_desc;
   assign seq_dma_desc_ready = cmd_eng_abort || (dma_queue.size() < 6 && dma_random);
 
+  // A failed command must have no descriptor left in the stub when its done arrives, and must
+  // offer none after it.
+  int failed_slot = -1;
+  int queued_failures = 0;
+
+  function automatic int queued_of(int slot);
+    int count = 0;
+    foreach (dma_queue[i]) if (int'(dma_queue[i].job.slot) == slot) count++;
+    return count;
+  endfunction
+
   always @(posedge clk) begin
     dma_seq_done_valid <= 1'b0;
     dma_seq_done <= '0;
+    if (rst_n && seq_cmd_done_valid && seq_cmd_done.error && !cmd_eng_abort) begin
+      failed_slot = int'(seq_cmd_done.job.slot);
+      if (queued_of(failed_slot) != 0)
+        fail($sformatf("command %0d failed with %0d of its descriptors still in the DMA",
+                       failed_slot, queued_of(failed_slot)));
+    end
     if (cmd_eng_abort) begin
       dma_queue.delete();
       dma_due.delete();
+      failed_slot = -1;
     end else begin
+      if (seq_dma_desc_valid && seq_dma_desc_ready && int'(seq_dma_desc.job.slot) == failed_slot)
+        fail($sformatf("command %0d offered a descriptor after its failure", failed_slot));
       if (seq_dma_desc_valid && seq_dma_desc_ready && seq_dma_desc.store) begin
         for (int r = 0; r < int'(seq_dma_desc.count1); r++) begin
           int s;
@@ -685,6 +705,7 @@ module tb_seq
           dma_seq_done.job <= desc.job;
           if (requests == error_at) begin
             error_desc = desc;
+            if (queued_of(int'(desc.job.slot)) != 0) queued_failures++;
             dma_seq_done.error <= 1'b1;
             dma_seq_done.cause <= desc.store ? CAUSE_WRITE_SLVERR : CAUSE_READ_DECERR;
             dma_seq_done.addr <= desc.mem_addr;
@@ -908,6 +929,10 @@ module tb_seq
     requests = 0;
     error_at = -1;
     if (ending == 1 && (cur.a_mem || cur.b_mem || cur.c_mem)) error_at = $urandom_range(0, 3);
+    if (ending == 3) begin
+      error_at = 0;
+      dma_wait = 60;
+    end
     cmd_seq_mm <= cur;
     cmd_seq_mm_valid <= 1'b1;
     @(posedge clk);
@@ -1162,11 +1187,22 @@ module tb_seq
     end
     for (int burst = 0; burst < 9; burst++)
       run_burst(COMMANDS + 20 + 3 * burst, $urandom_range(2, 3), burst % 3);
+
+    // first read fails while the later requests of the command wait behind it
+    for (int i = 0; i < 6; i++) begin
+      jm_mm_desc_t mm;
+      int index = COMMANDS + 50 + i;
+      mm = random_command(index);
+      {mm.c_mem, mm.b_mem, mm.a_mem} = {1'(i % 2), 2'b11};
+      mm = place_command(mm);
+      run_command(index, 3, mm);
+    end
+    if (queued_failures == 0) fail("no failing request had later requests of its command queued");
     if (early_starts[0] == 0 || early_starts[1] == 0)
       fail($sformatf("no early start with shared buffers (%0d) or apart regions (%0d)",
                      early_starts[0], early_starts[1]));
-    $display("[tb_seq] %0d commands completed and checked, %0d ended by an error response, %0d aborted",
-             stored_tiles, error_commands, abort_commands);
+    $display("[tb_seq] %0d commands completed and checked, %0d ended by an error response (%0d with later requests queued), %0d aborted",
+             stored_tiles, error_commands, queued_failures, abort_commands);
     $display("[tb_seq] %0d commands back to back, started with buffers held: %0d shared, %0d apart, %0d in overlapping regions, %0d reading before the one ahead was done",
              burst_commands, early_starts[0], early_starts[1], early_starts[2], overlapped);
     $display("[tb_seq] %0d commands released A and B with their scales before they went idle",
