@@ -79,7 +79,9 @@ Each queue returns exactly one done per accepted descriptor, in the order in whi
    * - abort
      - none, for every descriptor not yet reported
 
-``done.addr`` of a failing descriptor is the AxADDR of its first failing burst as issued, aligned down to the bus width. A failing descriptor issues no further bursts once its error response has been taken, its bursts already issued complete, and descriptors after it in either queue run and report normally. The DMA never stops by itself.
+``done.addr`` of a failing descriptor is the AxADDR of its first failing burst as issued, aligned down to the bus width. A failing descriptor issues no further bursts once its error response has been taken, and its bursts already issued complete before its done.
+
+The DMA also remembers the job of the last failing descriptor of the sequencer queue, from the cycle after its engine completes it until the next abort. A later descriptor of that job (same ``job`` field) is walked in either engine without issuing bursts, from its next burst on, and reports done with ``error`` 0. Bursts that had already left the address generator are still issued, which in the write engine includes those queued in the plan FIFO and the buffer slots. Such a descriptor still completes after its own issued bursts, so a requester that waits for the dones of a job knows that all its traffic has ended. Descriptors of other jobs in either queue run and report normally, and the DMA never stops by itself.
 
 An engine completes its descriptors in its own order, and each queue remembers which engine took each of its descriptors. A done waits in a holding FIFO of DMA_HELD_DEPTH (8) entries per engine until its queue reaches it. A full holding FIFO stalls the last scratchpad write of the next load or the last write response of the next store. This cannot deadlock, because every done that waits belongs to a descriptor dispatched after the one that its queue waits for.
 

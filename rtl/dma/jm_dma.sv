@@ -110,6 +110,28 @@ module jm_dma
 
   assign abort = cmd_eng_abort;
 
+  // A sequencer job whose descriptor has failed sends no more bursts. Its later descriptors are
+  // walked as empty ones until the abort of the error drain.
+  logic drop_valid_q;
+  jm_job_t drop_job_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_q <= 1'b0;
+      drop_job_q   <= '0;
+    end else if (abort) begin
+      drop_valid_q <= 1'b0;
+    end else begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        if (engine_done_valid[engine] && engine_done_ready[engine] &&
+            (engine_done[engine].source == DMA_QUEUE_SEQ) && engine_done[engine].done.error) begin
+          drop_valid_q <= 1'b1;
+          drop_job_q   <= engine_done[engine].done.job;
+        end
+      end
+    end
+  end
+
   // request queues, dropped while aborting
   assign cmd_dma_desc_ready = abort || cmd_push_ready;
   assign seq_dma_desc_ready = abort || seq_push_ready;
@@ -198,6 +220,8 @@ module jm_dma
       .rst_n            (rst_n),
       .abort            (abort),
       .hold             (regs_dma_hold),
+      .drop_valid       (drop_valid_q),
+      .drop_job         (drop_job_q),
       .job_valid        (engine_valid[ENGINE_RD]),
       .job_ready        (engine_ready[ENGINE_RD]),
       .job              (engine_job[ENGINE_RD]),
@@ -223,6 +247,8 @@ module jm_dma
       .rst_n              (rst_n),
       .abort              (abort),
       .hold               (regs_dma_hold),
+      .drop_valid         (drop_valid_q),
+      .drop_job           (drop_job_q),
       .job_valid          (engine_valid[ENGINE_WR]),
       .job_ready          (engine_ready[ENGINE_WR]),
       .job                (engine_job[ENGINE_WR]),

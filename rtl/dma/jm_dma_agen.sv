@@ -13,13 +13,16 @@ module jm_dma_agen
     input  jm_dma_desc_t                 job,
     input  logic         [DMA_SEQ_W-1:0] job_seq,
 
-    input logic                 abort,
-    input logic                 fail_valid,
-    input logic [DMA_SEQ_W-1:0] fail_seq,
+    input logic                    abort,
+    input logic                    fail_valid,
+    input logic    [DMA_SEQ_W-1:0] fail_seq,
+    input logic                    drop_valid,
+    input jm_job_t                 drop_job,
 
     output logic                       burst_valid,
     input  logic                       burst_ready,
     output jm_dma_cfg#(BUILD)::burst_t burst,
+    output logic                       burst_drop,
 
     output logic busy
 );
@@ -39,6 +42,7 @@ module jm_dma_agen
   logic busy_q;
   logic empty_q;
   logic [DMA_SEQ_W-1:0] seq_q;
+  jm_job_t job_q;
   logic [ROW_W-1:0] row_bytes_q;
   logic [ROW_W-1:0] row_last_ofs_q;
   logic [15:0] count1_last_q;
@@ -66,6 +70,7 @@ module jm_dma_agen
 
   logic out_valid_q;
   burst_t out_q;
+  jm_job_t out_job_q;
 
   logic out_load;
   logic step;
@@ -92,7 +97,8 @@ module jm_dma_agen
   burst_t next_burst;
 
   assign out_load = !out_valid_q || burst_ready;
-  assign stop = empty_q || abort || (fail_valid && (fail_seq == seq_q));
+  assign stop = empty_q || abort || (fail_valid && (fail_seq == seq_q))
+      || (drop_valid && (job_q == drop_job));
   assign step = busy_q && out_load;
   assign finish = stop || (row_done && last_row1 && last_row2);
   assign job_ready = !busy_q || (step && finish);
@@ -152,6 +158,7 @@ module jm_dma_agen
       busy_q <= 1'b0;
       empty_q <= 1'b0;
       seq_q <= '0;
+      job_q <= '0;
       row_bytes_q <= '0;
       row_last_ofs_q <= '0;
       count1_last_q <= '0;
@@ -164,6 +171,7 @@ module jm_dma_agen
       busy_q <= 1'b1;
       empty_q <= (job.count1 == '0) || (job.count2 == '0) || (job.row_bytes == '0);
       seq_q <= job_seq;
+      job_q <= job.job;
       row_bytes_q <= job.row_bytes;
       row_last_ofs_q <= job.row_bytes - 1'b1;
       count1_last_q <= job.count1 - 1'b1;
@@ -241,21 +249,24 @@ module jm_dma_agen
     if (!rst_n) begin
       out_valid_q <= 1'b0;
       out_q <= '0;
+      out_job_q <= '0;
     end else if (out_load) begin
       out_valid_q <= step;
       if (step) begin
         out_q <= next_burst;
+        out_job_q <= job_q;
       end
     end
   end
 
   assign burst_valid = out_valid_q;
   assign burst = out_q;
+  assign burst_drop = drop_valid && (out_job_q == drop_job);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // owner and direction stay with the engine
+  // direction stays with the engine
   logic unused_job;
-  assign unused_job = ^{job.job, job.store, end_pos_row[LINE_OFS_W-1:0], end_pos_bound[LINE_OFS_W-1:0]};
+  assign unused_job = ^{job.store, end_pos_row[LINE_OFS_W-1:0], end_pos_bound[LINE_OFS_W-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -9,6 +9,9 @@ module jm_dma_rd
     input logic abort,
     input logic hold,
 
+    input logic    drop_valid,
+    input jm_job_t drop_job,
+
     input  logic        job_valid,
     output logic        job_ready,
     input  jm_dma_job_t job,
@@ -53,6 +56,7 @@ module jm_dma_rd
   logic agen_busy;
   logic fail_valid;
   logic [DMA_SEQ_W-1:0] fail_seq;
+  logic burst_drop;
 
   logic discard;
   logic issue;
@@ -107,14 +111,17 @@ module jm_dma_rd
       .abort      (abort),
       .fail_valid (fail_valid),
       .fail_seq   (fail_seq),
+      .drop_valid (drop_valid),
+      .drop_job   (drop_job),
       .burst_valid(burst_valid),
       .burst_ready(burst_ready),
       .burst      (burst),
+      .burst_drop (burst_drop),
       .busy       (agen_busy)
   );
 
   // burst issue, bursts of a failing or aborted descriptor are dropped
-  assign discard = !burst.marker && (abort || (fail_valid && (fail_seq == burst.seq)));
+  assign discard = !burst.marker && (abort || (fail_valid && (fail_seq == burst.seq)) || burst_drop);
   assign ar_free = !ar_valid_q || dma_axi_ar_ready;
   assign issue = burst_valid && !burst.marker && !discard && !hold_issue && !hold && ar_free &&
       meta_in_ready && addr_in_ready && (outstanding_q < OUT_CNT_W'(AXI_MAX_READS));

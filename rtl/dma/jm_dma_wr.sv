@@ -9,6 +9,9 @@ module jm_dma_wr
     input logic abort,
     input logic hold,
 
+    input logic    drop_valid,
+    input jm_job_t drop_job,
+
     input  logic        job_valid,
     output logic        job_ready,
     input  jm_dma_job_t job,
@@ -72,6 +75,7 @@ module jm_dma_wr
   logic agen_busy;
   logic fail_valid;
   logic [DMA_SEQ_W-1:0] fail_seq;
+  logic burst_drop;
 
   logic discard;
   logic span_push;
@@ -147,14 +151,17 @@ module jm_dma_wr
       .abort      (abort),
       .fail_valid (fail_valid),
       .fail_seq   (fail_seq),
+      .drop_valid (drop_valid),
+      .drop_job   (drop_job),
       .burst_valid(burst_valid),
       .burst_ready(burst_ready),
       .burst      (burst),
+      .burst_drop (burst_drop),
       .busy       (agen_busy)
   );
 
   // burst split into line reads and beat plans
-  assign discard = !burst.marker && (abort || (fail_valid && (fail_seq == burst.seq)));
+  assign discard = !burst.marker && (abort || (fail_valid && (fail_seq == burst.seq)) || burst_drop);
 
   always_comb begin
     span_push = 1'b0;

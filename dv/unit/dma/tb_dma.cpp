@@ -339,6 +339,78 @@ class Bench {
     watch_.clear();
   }
 
+  // A sequencer job of twelve loads whose first one reads an error page while the others wait
+  // behind it. No burst of the job may follow the failing done, the last load must be dropped
+  // whole, and no burst of the job may be outstanding at the job's last done.
+  void run_failed_job_phase() {
+    Knobs knobs;
+    knobs.ar_ready = knobs.r_valid = knobs.aw_ready = knobs.w_ready = knobs.b_valid = 100;
+    knobs.spad_wr_ready = knobs.spad_rd_ready = knobs.desc_valid = 100;
+    knobs.latency_min = knobs.latency_max = 200;
+    knobs_ = knobs;
+    set_error_pages(0);
+    constexpr int kLoads = 12;
+    constexpr uint32_t kLoadBytes = 8192;
+    uint16_t slot = next_slot_++;
+    page_resp_[0] = kRespSlverr;
+    job_ = FailedJob();
+    job_.active = true;
+    job_.slot = slot;
+    job_.low = kMemBase;
+    job_.high = kMemBase + kLoads * kLoadBytes;
+    job_.last_low = kMemBase + (kLoads - 1) * kLoadBytes;
+    job_.left = kLoads;
+    for (int i = 0; i < kLoads; i++) {
+      Desc desc;
+      desc.slot = slot;
+      desc.row = kLoadBytes;
+      desc.mem = kMemBase + static_cast<uint64_t>(i) * kLoadBytes;
+      desc.spad = static_cast<uint32_t>(i) * kLoadBytes;
+      apply_reference(desc);
+      if (i != 0) mark_undefined(desc);
+      stats_descriptors_++;
+      pending_[1].push_back(desc);
+    }
+    if (!pending_[1].front().error) fail("failed job phase: first load does not fail");
+    run_pending(Abort::kNone);
+    if (!job_.reported) fail("failed job phase: no failing done");
+    if (job_.last_bursts != 0)
+      fail("failed job phase: last load issued " + std::to_string(job_.last_bursts) + " bursts after its job failed");
+    std::printf("  failed job: %llu bursts issued, %llu of them after the first error response\n",
+                static_cast<unsigned long long>(job_.bursts), static_cast<unsigned long long>(job_.bursts_late));
+    job_ = FailedJob();
+    set_error_pages(0);
+  }
+
+  void watch_job_burst(uint64_t addr) {
+    if (!job_.active || addr < job_.low || addr >= job_.high) return;
+    job_.bursts++;
+    if (job_.errored) job_.bursts_late++;
+    if (addr >= job_.last_low) job_.last_bursts++;
+    if (job_.reported && cycle_ > job_.reported_cycle)
+      fail("burst 0x" + hex(addr) + " of a failed job issued after its failing done");
+  }
+
+  void watch_job_done(int queue, bool valid, uint16_t slot, bool error) {
+    if (!valid || queue != 1 || !job_.active || slot != job_.slot) return;
+    if (error && !job_.reported) {
+      job_.reported = true;
+      job_.reported_cycle = cycle_;
+    }
+    if (--job_.left == 0) {
+      for (const auto &burst : read_bursts_) {
+        if (burst.addr >= job_.low && burst.addr < job_.high)
+          fail("last done of a failed job with its burst 0x" + hex(burst.addr) + " outstanding");
+      }
+    }
+  }
+
+  static std::string hex(uint64_t value) {
+    char text[24];
+    std::snprintf(text, sizeof(text), "%llx", static_cast<unsigned long long>(value));
+    return text;
+  }
+
   void watch_burst(uint64_t addr) {
     for (auto &watch : watch_) {
       if (!watch.seen && addr >= watch.low && addr < watch.high) {
@@ -877,6 +949,7 @@ class Bench {
       else expected_[q].push_back(desc);
     }
 
+    watch_job_done(1, top_->seq_done_valid, top_->seq_done_slot, top_->seq_done_error);
     check_done(0, top_->cmd_done_valid, top_->cmd_done_slot, top_->cmd_done_error, top_->cmd_done_cause,
                top_->cmd_done_addr);
     check_done(1, top_->seq_done_valid, top_->seq_done_slot, top_->seq_done_error, top_->seq_done_cause,
@@ -885,6 +958,7 @@ class Bench {
     if (top_->ar_valid && top_->ar_ready) {
       check_addr(top_->ar_addr, top_->ar_len, top_->ar_size, kReadBurstBytes, "AR");
       watch_burst(top_->ar_addr);
+      watch_job_burst(top_->ar_addr);
       reads_outstanding_++;
       if (reads_outstanding_ > kMaxReads) fail("more than 64 reads outstanding");
       uint64_t latency = rand_range(knobs_.latency_min, knobs_.latency_max);
@@ -893,6 +967,7 @@ class Bench {
     if (top_->r_valid && top_->r_ready) {
       ReadBurst &burst = read_bursts_.front();
       read_window_.add(cycle_);
+      if (job_.active && burst.resp != kRespOkay) job_.errored = true;
       burst.sent++;
       r_active_ = false;
       if (burst.sent == burst.beats) {
@@ -1003,6 +1078,20 @@ class Bench {
   int reads_outstanding_ = 0;
   int writes_outstanding_ = 0;
   uint16_t next_slot_ = 1;
+  struct FailedJob {
+    bool active = false;
+    uint16_t slot = 0;
+    uint64_t low = 0;
+    uint64_t high = 0;
+    uint64_t last_low = 0;
+    int left = 0;
+    bool errored = false;
+    bool reported = false;
+    uint64_t reported_cycle = 0;
+    uint64_t bursts = 0;
+    uint64_t bursts_late = 0;
+    int last_bursts = 0;
+  } job_;
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
   uint64_t last_done_ = 0;
@@ -1058,6 +1147,7 @@ int main(int argc, char **argv) {
         bench.run_random_phase(knobs, 24, kind == 3);
       }
     }
+    bench.run_failed_job_phase();
     std::printf("dma %s seed %llu: %llu cycles, %d failures\n", kBuildName,
                 static_cast<unsigned long long>(seed), static_cast<unsigned long long>(bench.cycle()),
                 bench.failures());

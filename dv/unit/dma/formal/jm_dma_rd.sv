@@ -9,6 +9,9 @@ module jm_dma_rd
     input logic abort,
     input logic hold,
 
+    input logic    drop_valid,
+    input jm_job_t drop_job,
+
     input  logic        job_valid,
     output logic        job_ready,
     input  jm_dma_job_t job,
