@@ -11,7 +11,7 @@ package jm_dma_pkg;
   // sequencer grants of one engine before a waiting command descriptor goes first
   localparam int unsigned DMA_SEQ_RUN = 4;
 
-  // write bursts are sized so that one burst fills a 4,096-bit slot
+  // write bursts are 4,096 bits, a third of the write buffer
   function automatic int unsigned jm_dma_wr_burst_beats(jm_build_e build);
     return 4096 / jm_axi_data_bits(build);
   endfunction

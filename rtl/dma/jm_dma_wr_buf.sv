@@ -2,8 +2,8 @@ module jm_dma_wr_buf
   import jm_pkg::*;
   import jm_dma_pkg::*;
 #(
-    parameter jm_build_e   BUILD       = JM_BUILD_LARGE,
-    parameter int unsigned BURST_BEATS = jm_dma_wr_burst_beats(BUILD)
+    parameter jm_build_e   BUILD        = JM_BUILD_LARGE,
+    parameter int unsigned BUFFER_BEATS = 3 * jm_dma_wr_burst_beats(BUILD)
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,12 +40,20 @@ module jm_dma_wr_buf
   typedef dcfg::wr_beat_t wr_beat_t;
 
   localparam int unsigned BUS_BYTES = dcfg::BUS_BYTES;
-  localparam int unsigned BEAT_IDX_W = $clog2(BURST_BEATS);
-  localparam int unsigned SLOTS = 3;
-  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
+  localparam int unsigned BEAT_PTR_W = $clog2(BUFFER_BEATS);
+  localparam int unsigned BEAT_CNT_W = $clog2(BUFFER_BEATS + 1);
+  // Behind a burst of b beats W trails the fill by b + 1 beats, each of which can be a burst of
+  // its own, so one beat per cycle needs b + 2 entries. Eight cover bursts of up to six beats.
+  localparam int unsigned BURSTS = 8;
+  localparam int unsigned BURST_IDX_W = $clog2(BURSTS);
   // descriptor ends without a response queue behind a full window of writes
   localparam int unsigned TRACK_DEPTH = AXI_MAX_WRITES + 8;
   localparam int unsigned OUT_CNT_W = $clog2(AXI_MAX_WRITES + 1);
+
+  typedef logic [BEAT_PTR_W-1:0] beat_ptr_t;
+  typedef logic [BEAT_CNT_W-1:0] beat_cnt_t;
+  // burst pointers carry a wrap bit, which needs BURSTS to be a power of two
+  typedef logic [BURST_IDX_W:0] burst_ptr_t;
 
   typedef struct packed {
     logic token;
@@ -53,7 +61,7 @@ module jm_dma_wr_buf
     logic [DMA_SEQ_W-1:0] seq;
     logic [AXI_ADDR_W-1:0] addr;
     logic [AXI_LEN_W-1:0] len;
-  } slot_meta_t;
+  } burst_meta_t;
 
   typedef struct packed {
     logic response;
@@ -62,35 +70,50 @@ module jm_dma_wr_buf
     logic [AXI_ADDR_W-1:0] addr;
   } track_t;
 
-  // slot occupancy, filled in order, sent in order
-  logic [SLOTS-1:0] full_q;
-  logic [SLOTS-1:0] sending_q;
-  logic [SLOTS-1:0] send_data_q;
-  slot_meta_t [SLOTS-1:0] slot_meta_q;
-  logic [SLOT_IDX_W-1:0] fill_ptr_q;
-  logic [SLOT_IDX_W-1:0] aw_ptr_q;
-  logic [SLOT_IDX_W-1:0] w_ptr_q;
-  logic [BEAT_IDX_W-1:0] fill_index_q;
-  logic [BEAT_IDX_W-1:0] w_index_q;
+  // beat ring and burst queue
+  logic [BUS_BYTES*8-1:0] data_q[BUFFER_BEATS];
+  logic [BUS_BYTES-1:0] strb_q[BUFFER_BEATS];
+  burst_meta_t burst_q[BURSTS];
+  logic [BURSTS-1:0] send_data_q;
+  beat_ptr_t fill_ptr_q;
+  beat_ptr_t read_ptr_q;
+  beat_cnt_t beats_q;
+  burst_ptr_t push_ptr_q;
+  burst_ptr_t aw_ptr_q;
+  burst_ptr_t w_ptr_q;
+  logic [BURST_IDX_W-1:0] push_entry;
+  logic [BURST_IDX_W-1:0] aw_entry;
+  logic [BURST_IDX_W-1:0] w_entry;
+  logic [AXI_LEN_W-1:0] w_beat_q;
 
   logic fill;
-  logic [SLOTS-1:0][BUS_BYTES*8-1:0] slot_read_data;
-  logic [SLOTS-1:0][BUS_BYTES-1:0] slot_read_strb;
+  logic fill_data;
+  logic fill_end;
+  logic beat_room;
+  logic burst_room;
+  beat_cnt_t beats_freed;
 
   logic aw_valid_q;
   jm_axi_addr_t aw_q;
-  logic [SLOT_IDX_W-1:0] aw_slot_q;
+  burst_ptr_t aw_burst_q;
+  logic aw_pending;
   logic aw_free;
   logic aw_step;
   logic aw_issue;
   logic [OUT_CNT_W-1:0] outstanding_q;
-  slot_meta_t aw_meta;
+  burst_meta_t aw_meta;
 
   logic w_valid_q;
   axi_w_t w_q;
+  logic [AXI_LEN_W-1:0] w_len;
+  logic w_token;
+  logic w_active;
+  logic w_send_data;
+  logic w_last;
   logic w_free;
   logic w_blocked;
   logic w_release;
+  logic w_drop;
   logic w_send;
 
   logic track_in_ready;
@@ -105,58 +128,65 @@ module jm_dma_wr_buf
   jm_dma_status_t status_now;
   logic [DMA_SEQ_W-1:0] status_seq_q;
 
-  function automatic logic [SLOT_IDX_W-1:0] next_slot(logic [SLOT_IDX_W-1:0] slot);
-    return (slot == SLOT_IDX_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  function automatic beat_ptr_t beat_advance(beat_ptr_t ptr, beat_cnt_t count);
+    logic [BEAT_CNT_W:0] sum;
+    sum = (BEAT_CNT_W + 1)'(ptr) + (BEAT_CNT_W + 1)'(count);
+    if (sum >= (BEAT_CNT_W + 1)'(BUFFER_BEATS)) begin
+      sum = sum - (BEAT_CNT_W + 1)'(BUFFER_BEATS);
+    end
+    return BEAT_PTR_W'(sum);
   endfunction
 
-  // fill side
-  assign beat_ready = !full_q[fill_ptr_q] && !sending_q[fill_ptr_q];
+  assign push_entry = push_ptr_q[BURST_IDX_W-1:0];
+  assign aw_entry = aw_ptr_q[BURST_IDX_W-1:0];
+  assign w_entry = w_ptr_q[BURST_IDX_W-1:0];
+
+  // fill side, a burst joins the queue with its last beat
+  assign beat_room = (beats_q != BEAT_CNT_W'(BUFFER_BEATS));
+  assign burst_room = (push_ptr_q != {~w_ptr_q[BURST_IDX_W], w_ptr_q[BURST_IDX_W-1:0]});
+  assign beat_ready = beat_room && burst_room;
   assign fill = beat_valid && beat_ready;
+  assign fill_data = fill && !beat.token;
+  assign fill_end = fill && (beat.token || beat.last);
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    logic [BUS_BYTES*8-1:0] data_q[BURST_BEATS];
-    logic [  BUS_BYTES-1:0] strb_q[BURST_BEATS];
-
-    always_ff @(posedge clk) begin
-      if (fill && !beat.token && (fill_ptr_q == SLOT_IDX_W'(slot))) begin
-        data_q[fill_index_q] <= beat.data;
-        strb_q[fill_index_q] <= beat.strb;
-      end
+  always_ff @(posedge clk) begin
+    if (fill_data) begin
+      data_q[fill_ptr_q] <= beat.data;
+      strb_q[fill_ptr_q] <= beat.strb;
     end
-
-    assign slot_read_data[slot] = data_q[w_index_q];
-    assign slot_read_strb[slot] = strb_q[w_index_q];
+    if (fill_end) begin
+      burst_q[push_entry] <= '{
+          token: beat.token,
+          desc_end: beat.desc_end,
+          seq: beat.seq,
+          addr: beat.addr,
+          len: beat.len
+      };
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_ptr_q   <= '0;
-      fill_index_q <= '0;
-      slot_meta_q  <= '0;
+      fill_ptr_q <= '0;
+      push_ptr_q <= '0;
     end else if (fill) begin
+      if (!beat.token) begin
+        fill_ptr_q <= beat_advance(fill_ptr_q, BEAT_CNT_W'(1));
+      end
       if (beat.token || beat.last) begin
-        fill_ptr_q <= next_slot(fill_ptr_q);
-        fill_index_q <= '0;
-        slot_meta_q[fill_ptr_q] <= '{
-            token: beat.token,
-            desc_end: beat.desc_end,
-            seq: beat.seq,
-            addr: beat.addr,
-            len: beat.len
-        };
-      end else begin
-        fill_index_q <= fill_index_q + 1'b1;
+        push_ptr_q <= push_ptr_q + 1'b1;
       end
     end
   end
 
   // address side, a failing or aborted descriptor sends nothing more
-  // A held slot waits rather than being skipped, because its descriptor may still complete
+  // A held burst waits rather than being skipped, because its descriptor may still complete
   // before the abort reaches the engine.
-  assign aw_meta = slot_meta_q[aw_ptr_q];
+  assign aw_pending = (aw_ptr_q != push_ptr_q);
+  assign aw_meta = burst_q[aw_entry];
   assign aw_free = !aw_valid_q || dma_axi_aw_ready;
   assign aw_issue = !aw_meta.token && !abort && !(fail_valid && (fail_seq == aw_meta.seq));
-  assign aw_step = full_q[aw_ptr_q] && track_in_ready &&
+  assign aw_step = aw_pending && track_in_ready &&
       (!aw_issue || (aw_free && !hold && (outstanding_q < OUT_CNT_W'(AXI_MAX_WRITES))));
 
   always_comb begin
@@ -170,14 +200,14 @@ module jm_dma_wr_buf
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
       aw_q <= '0;
-      aw_slot_q <= '0;
+      aw_burst_q <= '0;
     end else if (aw_free) begin
       aw_valid_q <= aw_step && aw_issue;
       if (aw_step && aw_issue) begin
-        aw_q.addr <= aw_meta.addr;
-        aw_q.len  <= aw_meta.len;
-        aw_q.size <= 3'(cfg::AXI_SIZE);
-        aw_slot_q <= aw_ptr_q;
+        aw_q.addr  <= aw_meta.addr;
+        aw_q.len   <= aw_meta.len;
+        aw_q.size  <= 3'(cfg::AXI_SIZE);
+        aw_burst_q <= aw_ptr_q;
       end
     end
   end
@@ -185,64 +215,13 @@ module jm_dma_wr_buf
   assign dma_axi_aw_valid = aw_valid_q;
   assign dma_axi_aw = aw_q;
 
-  // data side, a slot streams from the cycle its own AW is accepted, so W never leads AW
-  assign w_free = !w_valid_q || dma_axi_w_ready;
-  assign w_blocked = aw_valid_q && !dma_axi_aw_ready && (aw_slot_q == w_ptr_q);
-  assign w_send = sending_q[w_ptr_q] && send_data_q[w_ptr_q] && !w_blocked && w_free;
-  assign w_release = sending_q[w_ptr_q] &&
-      (!send_data_q[w_ptr_q] || (w_send && (AXI_LEN_W'(w_index_q) == slot_meta_q[w_ptr_q].len)));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_valid_q <= 1'b0;
-      w_q <= '0;
-      w_ptr_q <= '0;
-      w_index_q <= '0;
-    end else begin
-      if (w_free) begin
-        w_valid_q <= w_send;
-        if (w_send) begin
-          w_q.data <= slot_read_data[w_ptr_q];
-          w_q.strb <= slot_read_strb[w_ptr_q];
-          w_q.last <= (AXI_LEN_W'(w_index_q) == slot_meta_q[w_ptr_q].len);
-        end
-      end
-      if (w_release) begin
-        w_ptr_q   <= next_slot(w_ptr_q);
-        w_index_q <= '0;
-      end else if (w_send) begin
-        w_index_q <= w_index_q + 1'b1;
-      end
-    end
-  end
-
-  assign dma_axi_w_valid = w_valid_q;
-  assign dma_axi_w = w_q;
-
-  // slot state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      full_q <= '0;
-      sending_q <= '0;
-      send_data_q <= '0;
       aw_ptr_q <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (fill && (beat.token || beat.last) && (fill_ptr_q == SLOT_IDX_W'(slot))) begin
-          full_q[slot] <= 1'b1;
-        end
-        if (aw_step && (aw_ptr_q == SLOT_IDX_W'(slot))) begin
-          full_q[slot] <= 1'b0;
-          sending_q[slot] <= 1'b1;
-          send_data_q[slot] <= aw_issue;
-        end
-        if (w_release && (w_ptr_q == SLOT_IDX_W'(slot))) begin
-          sending_q[slot] <= 1'b0;
-        end
-      end
-      if (aw_step) begin
-        aw_ptr_q <= next_slot(aw_ptr_q);
-      end
+      send_data_q <= '0;
+    end else if (aw_step) begin
+      aw_ptr_q <= aw_ptr_q + 1'b1;
+      send_data_q[aw_entry] <= aw_issue;
     end
   end
 
@@ -251,6 +230,61 @@ module jm_dma_wr_buf
       outstanding_q <= '0;
     end else if ((aw_step && aw_issue) != b_take) begin
       outstanding_q <= b_take ? outstanding_q - 1'b1 : outstanding_q + 1'b1;
+    end
+  end
+
+  // data side, a burst streams from the cycle its own AW is accepted, so W never leads AW
+  // The beats of a dropped burst are skipped in the cycle it reaches the head.
+  assign w_len = burst_q[w_entry].len;
+  assign w_token = burst_q[w_entry].token;
+  assign w_active = (w_ptr_q != aw_ptr_q);
+  assign w_send_data = send_data_q[w_entry];
+  assign w_last = (w_beat_q == w_len);
+  assign w_free = !w_valid_q || dma_axi_w_ready;
+  assign w_blocked = aw_valid_q && !dma_axi_aw_ready && (aw_burst_q == w_ptr_q);
+  assign w_send = w_active && w_send_data && !w_blocked && w_free;
+  assign w_drop = w_active && !w_send_data && !w_token;
+  assign w_release = w_active && (!w_send_data || (w_send && w_last));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+      w_q <= '0;
+      w_ptr_q <= '0;
+      w_beat_q <= '0;
+      read_ptr_q <= '0;
+    end else begin
+      if (w_free) begin
+        w_valid_q <= w_send;
+        if (w_send) begin
+          w_q.data <= data_q[read_ptr_q];
+          w_q.strb <= strb_q[read_ptr_q];
+          w_q.last <= w_last;
+        end
+      end
+      if (w_send || w_drop) begin
+        read_ptr_q <= beat_advance(read_ptr_q, beats_freed);
+      end
+      if (w_release) begin
+        w_ptr_q  <= w_ptr_q + 1'b1;
+        w_beat_q <= '0;
+      end else if (w_send) begin
+        w_beat_q <= w_beat_q + 1'b1;
+      end
+    end
+  end
+
+  assign dma_axi_w_valid = w_valid_q;
+  assign dma_axi_w = w_q;
+
+  // beats in the ring
+  assign beats_freed = w_drop ? BEAT_CNT_W'(w_len) + 1'b1 : BEAT_CNT_W'(w_send);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_q <= '0;
+    end else if (fill_data || w_send || w_drop) begin
+      beats_q <= beats_q + BEAT_CNT_W'(fill_data) - beats_freed;
     end
   end
 
