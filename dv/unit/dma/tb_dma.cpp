@@ -135,6 +135,8 @@ struct RateCase {
   int descriptors;
   uint64_t latency;
   int spad_ready = 100;
+  // every other descriptor, from the first, is one row of this many bytes instead
+  uint32_t lead_row = 0;
 };
 
 enum class Abort { kNone, kAtCycle, kWhenBusy };
@@ -197,6 +199,7 @@ class Bench {
                 static_cast<unsigned long long>(stats_busy_aborts_));
   }
   uint64_t cycle() const { return cycle_; }
+  uint64_t write_beats() const { return write_window_.beats; }
 
   void fail(const std::string &what) {
     if (failures_ < 20) {
@@ -411,12 +414,13 @@ class Bench {
       Desc desc;
       desc.slot = next_slot_++;
       desc.store = rate.mix ? (i % 2 == 1) : rate.store;
-      desc.row = rate.row;
-      desc.count1 = rate.count1;
+      bool lead = rate.lead_row != 0 && i % 2 == 0;
+      desc.row = lead ? rate.lead_row : rate.row;
+      desc.count1 = lead ? 1 : rate.count1;
       desc.mem_stride1 = rate.mem_stride;
-      desc.spad_stride1 = rate.row;
-      uint64_t mem_span = static_cast<uint64_t>(rate.count1 - 1) * rate.mem_stride + rate.row;
-      uint32_t spad_span = rate.count1 * rate.row;
+      desc.spad_stride1 = desc.row;
+      uint64_t mem_span = static_cast<uint64_t>(desc.count1 - 1) * rate.mem_stride + desc.row;
+      uint32_t spad_span = desc.count1 * desc.row;
       int side = desc.store ? 1 : 0;
       desc.mem = kMemBase + (desc.store ? kMemHalf : 0) + rate.mem_offset + mem_next[side];
       desc.spad = (desc.store ? kSpadHalf : 0) + rate.spad_offset + spad_next[side];
@@ -1022,6 +1026,8 @@ class Bench {
   uint64_t stats_offered_in_abort_ = 0;
 };
 
+#include "row_rates.h"
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::vector<uint64_t> seeds = {1, 2, 3};
@@ -1107,6 +1113,7 @@ int main(int argc, char **argv) {
         }
       }
     }
+    failures += run_row_store_rates(bench);
     failures += bench.failures();
   }
 
