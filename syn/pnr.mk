@@ -130,7 +130,7 @@ pnr_design_sfu_round := jm_sfu_round
 # parameter whose default is the product's size
 PNR_UNITS += dma_wr_buf vpu_src feed_tpose
 pnr_design_dma_wr_buf := jm_dma_wr_buf
-pnr_params_dma_wr_buf := $(PNR_SMALL) BURST_BEATS 2
+pnr_params_dma_wr_buf := $(PNR_SMALL) BUFFER_BEATS 6
 pnr_design_vpu_src := jm_vpu_src
 pnr_params_vpu_src := $(pnr_vpu_lines) HOLD_LINES jm_vpu_pkg::HOLD_LINES DEPTH 2
 pnr_design_feed_tpose := jm_feed_tpose
