@@ -111,15 +111,6 @@ double dma_bound(const Tb& tb, uint32_t outstanding, uint32_t latency) {
   return std::min(1.0, outstanding * burst_beats / (latency + 8.0));
 }
 
-double beat_rate(uint64_t beats, uint64_t first, uint64_t last) {
-  return beats ? double(beats) / double(last - first + 1) : 0.0;
-}
-
-void clear_traffic(Tb& tb) {
-  for (auto& traffic : tb.axi.traffic) traffic = IdTraffic{};
-  for (auto& traffic : tb.axi.write_traffic) traffic = IdWriteTraffic{};
-}
-
 // 64 KiB loads of fresh data into regions that repeat after the scratchpad runs out
 std::vector<Cmd> stream_loads(MmSpace& space, uint32_t base, uint32_t regions, uint32_t count) {
   std::vector<Cmd> ring;

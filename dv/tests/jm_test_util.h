@@ -88,6 +88,16 @@ inline std::string ratio(double value) {
   return text;
 }
 
+// beats per cycle from the first beat to the last, both counted
+inline double beat_rate(uint64_t beats, uint64_t first, uint64_t last) {
+  return beats ? double(beats) / double(last - first + 1) : 0.0;
+}
+
+inline void clear_traffic(Tb& tb) {
+  for (auto& traffic : tb.axi.traffic) traffic = IdTraffic{};
+  for (auto& traffic : tb.axi.write_traffic) traffic = IdWriteTraffic{};
+}
+
 inline uint32_t round_up(uint32_t value, uint32_t unit) { return (value + unit - 1) / unit * unit; }
 
 // rows packed in memory and spad_stride apart in the scratchpad
