@@ -1054,9 +1054,23 @@ after the drain without issuing any further record. The records of up to
 three later commands can already be in flight. They may or may not land,
 and their responses are ignored, so RING_HEAD stays at ERR_INDEX and
 RETIRED does not count them. Every command before ERR_INDEX has exactly one
-record, and no record is written beyond ERR_INDEX + 3. CLEAR_ERROR resumes
-at RING_HEAD, so the commands from ERR_INDEX on run again and write their
-records again, over any that landed.
+record, and no record is written beyond ERR_INDEX + 3 unless an abort
+follows. CLEAR_ERROR resumes at RING_HEAD, so the commands from ERR_INDEX on
+run again and write their records again, over any that landed.
+
+An abort during the drain that follows a record error, or while the engine
+is halted after one, writes records again. Every command from RING_HEAD up
+to the RING_TAIL value at the abort is retired as ABORTED, one record at a
+time and over any record that landed, so RING_HEAD reaches RING_TAIL and
+RETIRED counts these records. HALTED, ERR_CAUSE, ERR_INDEX and ERR_ADDR keep
+the record error until CLEAR_ERROR, and none of the aborted commands runs
+after it. INT_STATUS bit 9 is set when the abort ends, and bit 8 as well
+when the abort came during the drain, because the engine halts at its end.
+If an ABORTED record write fails too, the abort ends at that record.
+ERR_CAUSE, ERR_INDEX and ERR_ADDR then take the new record error, RING_HEAD
+stays at the slot of that record, HALTED is set and INT_STATUS bits 8 and 9
+are set. The commands from RING_HEAD on are not retired. A further ABORT
+retires them as above, and CLEAR_ERROR without one runs them.
 
 Scratchpad bytes and memory bytes written by a FAILED, CANCELLED or ABORTED
 command are undefined. Everything else is exact.
@@ -1069,8 +1083,10 @@ new row enters the array, and queued work is dropped. Outstanding read
 beats and write responses are accepted until none is left, and the
 accumulator is released. Every command not yet retired, fetched or not,
 from RING_HEAD up to the RING_TAIL value at the abort, is then retired as
-ABORTED, INT_STATUS bit 9 is set and STATUS.ABORTING clears. The engine is
-idle and ready for new commands at RING_HEAD.
+ABORTED, INT_STATUS bit 9 is set and STATUS.ABORTING clears. An ABORT
+written while STATUS.ABORTING is 1 moves the end of that range to the
+RING_TAIL value at the later write. The engine is idle and ready for new
+commands at RING_HEAD.
 
 Let t be the cycle of the B handshake of the AXI4-Lite write that sets
 CTRL.ABORT. From cycle t+1 on, no ARVALID and no AWVALID rises on the AXI
@@ -1088,8 +1104,10 @@ ENABLE is 0, when those commands were never fetched.
 
 An abort during an error drain takes precedence: the younger commands are
 retired as ABORTED and the engine does not halt, unless a record write has
-failed. An abort while halted retires every command up to RING_TAIL as
-ABORTED and leaves HALTED set until CLEAR_ERROR.
+failed (see Errors). An ABORT whose write response is given while
+STATUS.HALTED is still 0 counts as one during the drain. An abort while
+halted retires every command from RING_HEAD up to RING_TAIL as ABORTED and
+leaves HALTED and the ERR registers unchanged until CLEAR_ERROR.
 
 The write response of an ABORT write is returned only when the engine can
 keep the rule above. From the cycle after the slave has taken the address

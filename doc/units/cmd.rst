@@ -178,6 +178,8 @@ The retirement queue holds commands in ring order. A record is issued for the ol
 
 No record is issued after a FAILED one, so a FAILED record is always the last in flight. A failed response frees no slot, and from the next cycle the latched record error empties the stage and withholds its head from the master. The dropped requests are taken off the record count. At most three records behind the failed one therefore reach the bus. The records of a cancel or abort sweep are written one at a time.
 
+Records are withheld while ``rec_stop`` is set in the control state. The failed response sets it, and the start of an abort sweep and CLEAR_ERROR clear it. By the time the sweep starts, the drain has taken the response of every record behind the failed one, so the sweep writes its ABORTED records through an empty writer. A failed ABORTED record sets ``rec_stop`` again and ends the sweep at its slot.
+
 Errors
 ------
 
@@ -186,6 +188,10 @@ A failure is a decode failure, an engine completion with an error or a failed si
 The drain holds ``cmd_eng_abort`` until the DMA and the sequencer report idle, and for at least one cycle. In the same cycles the engine queues, the range register and the scoreboard (every id) are flushed. Younger commands that were already in an engine are stopped there. Once fetch, the writer and the scoreboard are idle too, the sweep writes CANCELLED records from RING_HEAD to the latched tail, and the block halts. A wait blocked in decode is dropped with the rest of decode when fetching restarts.
 
 An abort takes the same drain at once, without waiting for older commands, and sweeps with ABORTED records.
+
+An abort request is taken one cycle after the ABORT write lands, in any state but the finish cycle. Every request latches RING_TAIL as the end of the sweep, also one that lands while an abort is under way, so a second ABORT extends the sweep to the tail at its own write. No drain or sweep ends while a request waits. Without that hold, a sweep that reaches its old end in the cycle in which the request moves the end would finish one slot short. A request that lands in the finish cycle, or waits there, starts a new drain and sweep from RING_HEAD in the next cycle. The finish cycle then leaves INT_STATUS bit 9 to the end of the new abort and does not halt for an error other than a record error, because the abort landed before HALTED was set.
+
+After a record error the drain ends without a sweep and the block halts. An abort during that drain or while halted sweeps from RING_HEAD to the tail at the abort with ABORTED records, and the finish halts again with the record error kept in the ERR registers.
 
 The register slave (``jm_regs``) lets an ABORT write land only when no burst is waiting to be presented on the AXI master. From the cycle after it holds both the address and the data of the write, it asserts ``issue_hold`` in ``jm_regs_cmd_t`` and ``regs_dma_hold`` to the DMA. The hold stops fetch and command issue, so no signal write starts, and stalls both DMA engines at their burst issue. The AXI master sets ``axi_regs_waiting`` while fetch or the DMA presents a request on its ports or a granted request waits in the skid register of either address channel, and ``jm_cmd_write`` sets ``signal_queued`` in ``jm_cmd_regs_t`` while a signal write is in its stage. Records are left out, because they may still be written. In the first cycle with the hold asserted and neither flag set, the write is taken into the registers, and it lands in the next cycle with its response and the abort strobe. Every burst granted before the hold is then on the bus or accepted, and no new one can reach the bus. The hold stays asserted until STATUS.ABORTING has fallen, so nothing is issued between the response and the drain that the abort strobe starts. ``jm_abort_chk``, bound to ``jm_mxu_top``, asserts that from the cycle after the response handshake of an ABORT write until STATUS.ABORTING falls no AR and no AW other than a record's comes up on the master, either with a rising VALID or behind an accepted burst.
 
@@ -219,6 +225,16 @@ Verification
      - A post-process waits in its descriptor register with the last retirement id behind a running one, and a younger command fails decode with id 0. The test fails unless the stop point stood there, and unless the waiting post-process reaches its engine and retires DONE.
    * - record error with records in flight
      - The record of slot 5 fails with later records in flight. Earlier records are exact, slots 6 to 8 are either absent or exact, later ones are absent and RING_HEAD stays at 5. After CLEAR_ERROR every record is rewritten.
+   * - second abort during an abort
+     - A wait blocks slot 0 ahead of four fences, and every write is answered 60 cycles after its W beat. Three fences are published while the first abort sweeps, and a second ABORT follows. All eight slots must retire ABORTED.
+   * - abort at the end of a cancel sweep
+     - Slot 6 fails decode and slot 7 is cancelled. A fence is published behind the latched tail, and the ABORT write lands in the cycle in which the CANCELLED record of slot 7 is answered. The test fails unless it landed there, and slot 8 must retire ABORTED without a halt.
+   * - abort while halted by a record error
+     - The record of slot 4 of ten fences, loads and stores fails. An abort while that record still fails must end at slot 4 with RECORD_SLVERR latched again and INT_STATUS bits 8 and 9 set. With the record path repaired and three fences published during the halt, a second abort must retire slots 4 to 12 as ABORTED and keep HALTED and the record error, and nothing may run after CLEAR_ERROR.
+   * - abort in the drain of a record error
+     - The record of slot 5 of twelve waits fails at 60 cycles of latency, and the ABORT write lands in the drain while later records are in flight. Slots 5 to 11 must retire ABORTED with RING_HEAD at 12, HALTED and RECORD_SLVERR at slot 5.
+   * - abort landing
+     - A second ABORT follows the first at 16 delays, and an ABORT begins at 20 delays around the response to a FAILED record. The test fails unless aborts landed in the drain, in the sweep, in the finish cycle and after the halt. Every wait published before an ABORT must retire ABORTED, and the engine must halt only if HALTED was already set when the ABORT landed.
    * - issue rate
      - 200 waits on a satisfied semaphore and then 200 fences, with a memory that takes and answers every request at once, each ring failing above one cycle per issued command on the large build and four on the small build, then the same rings at one cycle of latency, printed only
 

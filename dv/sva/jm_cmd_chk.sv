@@ -50,7 +50,7 @@ module jm_cmd_chk
     input logic                                    cmd_running,
     input logic                                    cmd_aborting,
     input logic                                    cmd_finish,
-    input logic                                    record_error,
+    input logic                                    record_stop,
     input logic                     [  SLOT_W-1:0] sweep_end,
     input logic                                    cmd_stop,
     input logic                     [CMD_ID_W-1:0] cmd_stop_id,
@@ -86,7 +86,7 @@ module jm_cmd_chk
       cmd_axi_ar
   ));
   // staged records are withdrawn after a failed record write
-  assert property (@(posedge clk) disable iff (!rst_n || record_error)
+  assert property (@(posedge clk) disable iff (!rst_n || record_stop)
       cmd_axi_aw_valid && !cmd_axi_aw_ready |=> cmd_axi_aw_valid && $stable(
       cmd_axi_aw
   ));
@@ -362,8 +362,9 @@ module jm_cmd_chk
   end
 
   // a drain ends with every slot up to the latched tail retired, unless a record write failed
+  // and no abort sweep has written records since
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_finish && !record_error |-> cmd_regs_status.head == sweep_end)
+      cmd_finish && !record_stop |-> cmd_regs_status.head == sweep_end)
   else $error("sweep ended at slot %0d before slot %0d", cmd_regs_status.head, sweep_end);
 
   // error responses by requester

@@ -100,7 +100,7 @@ bind jm_cmd jm_cmd_chk u_cmd_chk (
     .cmd_running       (ctl.state == 2'd0),
     .cmd_aborting      (ctl.aborting),
     .cmd_finish        (ctl.state == 2'd3),
-    .record_error      (ctl.rec_error),
+    .record_stop       (ctl.rec_stop),
     .sweep_end         (ctl.sweep_end),
     .cmd_stop          (ctl.stop),
     .cmd_stop_id       (ctl.stop_id),

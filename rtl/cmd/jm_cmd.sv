@@ -177,7 +177,7 @@ module jm_cmd
       .req_valid       (wr_req_valid),
       .req_ready       (wr_req_ready),
       .req             (wr_req),
-      .stop            (ctl.rec_error),
+      .stop            (ctl.rec_stop),
       .drop_count      (wr_drop_count),
       .rsp_valid       (wr_rsp_valid),
       .rsp_resp        (wr_rsp_resp),

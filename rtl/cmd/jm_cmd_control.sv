@@ -77,6 +77,7 @@ module jm_cmd_control
   logic stop_q;
   logic [CMD_ID_W-1:0] stop_id_q;
   logic rec_error_q;
+  logic rec_stop_q;
   logic enable_q;
   logic [SLOT_W-1:0] head_q;
   logic [SLOT_W-1:0] sweep_end_q;
@@ -93,10 +94,12 @@ module jm_cmd_control
   logic eng_abort_q;
   logic busy;
   logic take_clear;
+  logic abort_next;
 
   assign fetch_run = ctrl.enable && !halted_q && (state_q == CMD_RUN) && !stop_q && !abort_req_q &&
       !ctrl.issue_hold;
   assign take_clear = ctrl.clear_error && halted_q && (state_q == CMD_RUN);
+  assign abort_next = abort_req_q || ctrl.abort;
 
   always_comb begin
     restart = 1'b0;
@@ -200,12 +203,13 @@ module jm_cmd_control
         end
       end
       CMD_DRAIN: begin
-        if (drained) begin
-          state_d = rec_error_q ? CMD_FINISH : CMD_SWEEP;
+        if (drained && !abort_req_q) begin
+          state_d = (rec_error_q && !aborting_q) ? CMD_FINISH : CMD_SWEEP;
         end
       end
       CMD_SWEEP: begin
-        if ((head_q == sweep_end_q && rec_count == '0) || rec_failed) begin
+        // a waiting abort request can still move the end of the sweep
+        if ((head_q == sweep_end_q && rec_count == '0 && !abort_req_q) || rec_failed) begin
           state_d = CMD_FINISH;
         end
       end
@@ -240,6 +244,7 @@ module jm_cmd_control
       stop_q       <= 1'b0;
       stop_id_q    <= '0;
       rec_error_q  <= 1'b0;
+      rec_stop_q   <= 1'b0;
       enable_q     <= 1'b0;
       head_q       <= '0;
       sweep_end_q  <= '0;
@@ -284,24 +289,28 @@ module jm_cmd_control
           perr_addr_q  <= rq_head.addr;
         end
       end
+      // An abort sweep after a record error writes its records again. The drain has taken every
+      // response of the records behind the failed one by then.
+      if (state_q == CMD_DRAIN && state_d == CMD_SWEEP) begin
+        rec_stop_q <= 1'b0;
+      end
       if (rec_failed) begin
         rec_error_q  <= 1'b1;
+        rec_stop_q   <= 1'b1;
         perr_valid_q <= 1'b1;
         perr_cause_q <= wr_rsp_decerr ? CAUSE_RECORD_DECERR : CAUSE_RECORD_SLVERR;
         perr_index_q <= head_q;
         perr_addr_q  <= wr_rsp_addr;
       end
 
-      // abort request, taken outside the finish cycle
-      if (ctrl.abort) begin
-        abort_req_q <= 1'b1;
-      end
+      // abort request, taken outside the finish cycle, each one taking the tail again
       if (abort_req_q && state_q != CMD_FINISH) begin
         abort_req_q <= 1'b0;
-        if (!aborting_q) begin
-          aborting_q  <= 1'b1;
-          sweep_end_q <= ctrl.tail;
-        end
+        aborting_q  <= 1'b1;
+        sweep_end_q <= ctrl.tail;
+      end
+      if (ctrl.abort) begin
+        abort_req_q <= 1'b1;
       end
 
       state_q <= state_d;
@@ -309,10 +318,12 @@ module jm_cmd_control
         stop_q       <= 1'b0;
         aborting_q   <= 1'b0;
         perr_valid_q <= 1'b0;
-        if (aborting_q) begin
+        // An abort that lands in this cycle or waits here runs next. It takes precedence over
+        // the halt of an error drain, and only its own end sets the interrupt.
+        if (aborting_q && !abort_next) begin
           int_set_q[INT_ABORT_BIT] <= 1'b1;
         end
-        if (perr_valid_q && (!aborting_q || rec_error_q)) begin
+        if (perr_valid_q && (!(aborting_q || abort_next) || rec_error_q)) begin
           halted_q                 <= 1'b1;
           err_cause_q              <= perr_cause_q;
           err_index_q              <= perr_index_q;
@@ -324,6 +335,7 @@ module jm_cmd_control
       if (take_clear) begin
         halted_q    <= 1'b0;
         rec_error_q <= 1'b0;
+        rec_stop_q  <= 1'b0;
         err_cause_q <= CAUSE_NONE;
         err_index_q <= '0;
         err_addr_q  <= '0;
@@ -355,7 +367,7 @@ module jm_cmd_control
     ctl.aborting  = aborting_q;
     ctl.stop      = stop_q;
     ctl.stop_id   = stop_id_q;
-    ctl.rec_error = rec_error_q;
+    ctl.rec_stop  = rec_stop_q;
     ctl.eng_abort = eng_abort_q;
     ctl.head      = head_q;
     ctl.sweep_end = sweep_end_q;

@@ -136,7 +136,7 @@ package jm_cmd_pkg;
     logic aborting;
     logic stop;
     logic [CMD_ID_W-1:0] stop_id;
-    logic rec_error;
+    logic rec_stop;
     logic eng_abort;
     logic [SLOT_W-1:0] head;
     logic [SLOT_W-1:0] sweep_end;

@@ -69,14 +69,14 @@ module jm_cmd_retire
   assign rec_count = rec_count_q;
 
   // responses after a failed record write are dropped, so the head stops at the failed slot
-  assign rec_accept = rec_done && wr_rsp_ok && !ctl.rec_error;
-  assign rec_failed = rec_done && !wr_rsp_ok && !ctl.rec_error;
+  assign rec_accept = rec_done && wr_rsp_ok && !ctl.rec_stop;
+  assign rec_failed = rec_done && !wr_rsp_ok && !ctl.rec_stop;
   assign rq_pop = rec_accept && (ctl.state != CMD_SWEEP);
 
   always_comb begin
     rec_issue = 1'b0;
     wr_req = '0;
-    if (!ctl.rec_error && wr_req_ready) begin
+    if (!ctl.rec_stop && wr_req_ready) begin
       if (ctl.state == CMD_RUN && !rec_hold_q && RQ_COUNT_W'(rec_count_q) < rq_count_q &&
           !rec_entry.pending) begin
         rec_issue = 1'b1;

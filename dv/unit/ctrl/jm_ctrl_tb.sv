@@ -473,6 +473,7 @@ module jm_ctrl_tb
 
   `include "jm_ctrl_tb_order.svh"
   `include "jm_ctrl_tb_tasks.svh"
+  `include "jm_ctrl_tb_abort.svh"
   `include "jm_ctrl_tb_tests.svh"
 
 endmodule

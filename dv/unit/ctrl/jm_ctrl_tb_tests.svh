@@ -1057,6 +1057,11 @@ initial begin
   test_issue_rate();
   test_record_error_pipelined();
   test_abort_every_engine();
+  test_abort_twice();
+  test_abort_sweep_end();
+  test_abort_record_error_halted();
+  test_abort_record_error_drain();
+  test_abort_landing();
   test_stop_wrap();
   test_reset();
   if (failures == 0) begin
