@@ -198,7 +198,7 @@ The register slave (``jm_regs``) lets an ABORT write land only when no burst is 
 Verification
 ------------
 
-``make test-ctrl`` runs ``jm_ctrl_tb`` for both builds and three seeds each. The testbench connects the registers, the command processor, the scoreboard and the AXI master to a memory model, a DMA stand-in and two engine stand-ins, which run at the same time with random delays. The DMA stand-in takes no descriptor while ``regs_dma_hold`` is asserted. It computes the scratchpad ranges of every command it writes from the command fields and checks at every engine handshake that no older, unfinished command has a conflicting range. At every engine handshake it also checks that RING_HEAD has reached the latest fence written before the command. ``jm_cmd_chk`` asserts that a descriptor reaches its engine only while its id is granted and that records are issued in ring order. ``jm_regs_chk`` asserts the AXI4-Lite rules of the register port: no ready and no response in reset or in the first cycle after it, responses held until taken, one read and one write at a time, a write response only after both the address and the data of its write, only OKAY and SLVERR, and no read taken behind a write until the write has landed. A write lands in the first cycle of its response, in which SEMi and RING_HEAD writes reach the command processor, and they show in its status from the cycle after. The checker asserts that every write strobe to the command processor (RING_TAIL, RING_HEAD, SEMi, ABORT and CLEAR_ERROR) comes in that cycle, and that no read is taken in it, whatever register was written.
+``make test-ctrl`` runs ``jm_ctrl_tb`` for both builds and three seeds each. The testbench connects the registers, the command processor, the scoreboard and the AXI master to a memory model, a DMA stand-in and two engine stand-ins, which run at the same time with random delays. The DMA stand-in takes no descriptor while ``regs_dma_hold`` is asserted. It computes the scratchpad ranges of every command it writes from the command fields and checks at every engine handshake that no older, unfinished command has a conflicting range. At every engine handshake it also checks that RING_HEAD has reached the latest fence written before the command. ``jm_cmd_chk`` asserts that a descriptor reaches its engine only while its id is granted and that records are issued in ring order. It also asserts that each descriptor register keeps its valid and payload until the engine takes the descriptor, except while ``cmd_eng_abort`` is asserted and except a descriptor whose id is not older than the stop point, by the same age test as ``jm_cmd``. ``jm_regs_chk`` asserts the AXI4-Lite rules of the register port: no ready and no response in reset or in the first cycle after it, responses held until taken, one read and one write at a time, a write response only after both the address and the data of its write, only OKAY and SLVERR, and no read taken behind a write until the write has landed. A write lands in the first cycle of its response, in which SEMi and RING_HEAD writes reach the command processor, and they show in its status from the cycle after. The checker asserts that every write strobe to the command processor (RING_TAIL, RING_HEAD, SEMi, ABORT and CLEAR_ERROR) comes in that cycle, and that no read is taken in it, whatever register was written.
 
 .. list-table::
    :header-rows: 1
@@ -233,8 +233,10 @@ Verification
      - The record of slot 4 of ten fences, loads and stores fails. An abort while that record still fails must end at slot 4 with RECORD_SLVERR latched again and INT_STATUS bits 8 and 9 set. With the record path repaired and three fences published during the halt, a second abort must retire slots 4 to 12 as ABORTED and keep HALTED and the record error, and nothing may run after CLEAR_ERROR.
    * - abort in the drain of a record error
      - The record of slot 5 of twelve waits fails at 60 cycles of latency, and the ABORT write lands in the drain while later records are in flight. Slots 5 to 11 must retire ABORTED with RING_HEAD at 12, HALTED and RECORD_SLVERR at slot 5.
+   * - failure behind waiting descriptors
+     - An older matmul and an older store wait in their descriptor registers behind a busy sequencer and a busy DMA when a younger command fails decode. Both must reach their engines and retire DONE, and the test fails unless both waited there while the stop point was set.
    * - abort landing
-     - A second ABORT follows the first at 16 delays, and an ABORT begins at 20 delays around the response to a FAILED record. The test fails unless aborts landed in the drain, in the sweep, in the finish cycle and after the halt. Every wait published before an ABORT must retire ABORTED, and the engine must halt only if HALTED was already set when the ABORT landed.
+     - A second ABORT is written 0 to 15 cycles after the response to the first. After a decode failure, an ABORT write begins 0 to 19 cycles after the stop point is set, while the response to the FAILED record is held for the first four of them. The test fails unless aborts landed in the drain, in the sweep, in the finish cycle and after the halt. Every wait published before an ABORT must retire ABORTED, and the engine must halt only if HALTED was already set when the ABORT landed.
    * - issue rate
      - 200 waits on a satisfied semaphore and then 200 fences, with a memory that takes and answers every request at once, each ring failing above one cycle per issued command on the large build and four on the small build, then the same rings at one cycle of latency, printed only
 

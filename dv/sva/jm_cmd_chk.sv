@@ -69,18 +69,28 @@ module jm_cmd_chk
     return id - oldest;
   endfunction
 
+  // A known failure withdraws a descriptor that is not older than the stop point, with the age
+  // test of the descriptor registers in jm_cmd.
+  function automatic logic withdrawn(logic [CMD_ID_W-1:0] id);
+    return cmd_stop && !(age(id, rq_rd) < age(cmd_stop_id, rq_rd));
+  endfunction
+
   // descriptors held until taken, unless the engines are told to abort or a failure
   // withdraws a younger one
-  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort || cmd_stop)
-      cmd_dma_desc_valid && !cmd_dma_desc_ready |=> cmd_dma_desc_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+      cmd_dma_desc_valid && !cmd_dma_desc_ready |=> withdrawn(
+      cmd_dma_desc.job.id
+  ) || (cmd_dma_desc_valid && $stable(
       cmd_dma_desc
-  ))
-  else $error("DMA descriptor dropped before ready");
-  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort || cmd_stop)
-      cmd_seq_mm_valid && !cmd_seq_mm_ready |=> cmd_seq_mm_valid && $stable(
+  )))
+  else $error("DMA descriptor of id %0d dropped before ready", $past(cmd_dma_desc.job.id));
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+      cmd_seq_mm_valid && !cmd_seq_mm_ready |=> withdrawn(
+      cmd_seq_mm.job.id
+  ) || (cmd_seq_mm_valid && $stable(
       cmd_seq_mm
-  ))
-  else $error("matmul descriptor dropped before ready");
+  )))
+  else $error("matmul descriptor of id %0d dropped before ready", $past(cmd_seq_mm.job.id));
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_axi_ar_valid && !cmd_axi_ar_ready |=> cmd_axi_ar_valid && $stable(
       cmd_axi_ar
@@ -105,11 +115,13 @@ module jm_cmd_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(writes_q) <= jm_cmd_pkg::RECORD_DEPTH)
   else $error("%0d record and signal writes outstanding", writes_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort || cmd_stop)
-      cmd_vpu_pp_valid && !cmd_vpu_pp_ready |=> cmd_vpu_pp_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
+      cmd_vpu_pp_valid && !cmd_vpu_pp_ready |=> withdrawn(
+      cmd_vpu_pp.job.id
+  ) || (cmd_vpu_pp_valid && $stable(
       cmd_vpu_pp
-  ))
-  else $error("post-process descriptor dropped before ready");
+  )))
+  else $error("post-process descriptor of id %0d dropped before ready", $past(cmd_vpu_pp.job.id));
 
   // the engines see the abort end only after both reported idle
   assert property (@(posedge clk) disable iff (!rst_n) $fell(

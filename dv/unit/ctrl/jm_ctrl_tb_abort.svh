@@ -200,6 +200,45 @@ task automatic test_abort_record_error_drain();
   restore_memory();
 endtask
 
+// A decode failure while an older store and an older matmul wait in their descriptor registers
+// behind busy engines. Both stay offered through the stop and retire DONE.
+task automatic test_stop_older_waiting();
+  int unsigned bad_slot;
+  int unsigned waited = 0;
+  bit held = 1'b0;
+  jm_cmd_mm_t second;
+  $display("test failure behind descriptors waiting for busy engines");
+  setup_ring(4);
+  u_seq.min_delay = 1500;
+  u_seq.max_delay = 2000;
+  u_dma.min_delay = 1500;
+  u_dma.max_delay = 2000;
+  second = jm_cmd_mm_t'(mm_cmd(16'hA502, 16, 16, 16));
+  second.c_addr = 48'(SPAD_BYTES / 2 + SPAD_BYTES / 8);
+  push_cmd(mm_cmd(16'hA500, 16, 16, 16), STAT_DONE);
+  push_cmd(dma_cmd(OP_LOAD, 16'hA501, 64'h4_0000, 3 * (SPAD_BYTES / 4), 64), STAT_DONE);
+  push_cmd(second, STAT_DONE);
+  push_cmd(dma_cmd(OP_STORE, 16'hA503, 64'h5_0000, 3 * (SPAD_BYTES / 4) + 4096, 64), STAT_DONE);
+  bad_slot = sw_tail;
+  push_cmd(misc_cmd(jm_opcode_e'(8'd9), 16'hA504), STAT_FAILED, CAUSE_OPCODE);
+  push_cmd(misc_cmd(OP_FENCE, 16'hA505), STAT_CANCELLED);
+  doorbell();
+  while (!held && waited < 3000) begin
+    @(posedge clk);
+    held = u_cmd.ctl.stop && cmd_seq_mm_valid && cmd_dma_desc_valid && !cmd_eng_abort;
+    waited++;
+  end
+  if (!held) fail("the store and the matmul never waited in their registers behind the failure");
+  wait_idle();
+  check_records("failure behind waiting descriptors");
+  check_halt("failure behind waiting descriptors", CAUSE_OPCODE, bad_slot, 0);
+  clear_error();
+  u_seq.min_delay = 0;
+  u_seq.max_delay = 60;
+  u_dma.min_delay = 0;
+  u_dma.max_delay = 40;
+endtask
+
 // ABORT writes that land at every cycle around the end of an abort and of an error drain. A
 // second abort always covers the wait published before it. An abort after an error takes
 // precedence unless HALTED was already set when it landed.

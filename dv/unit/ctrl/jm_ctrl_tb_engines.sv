@@ -59,6 +59,7 @@ module jm_ctrl_tb_dma
   bit error;
   jm_cause_e cause;
   logic [AXI_ADDR_W-1:0] error_addr;
+  int unsigned min_delay = 0;
   int unsigned max_delay = 40;
   int unsigned bursts_per_job = 1;
 
@@ -181,7 +182,7 @@ module jm_ctrl_tb_dma
           if (finished == bursts.size()) begin
             axi_dma_r_ready <= 1'b0;
             axi_dma_b_ready <= 1'b0;
-            delay = $urandom_range(max_delay);
+            delay = $urandom_range(max_delay, min_delay);
             state <= S_WAIT;
           end
         end

@@ -1061,6 +1061,7 @@ initial begin
   test_abort_sweep_end();
   test_abort_record_error_halted();
   test_abort_record_error_drain();
+  test_stop_older_waiting();
   test_abort_landing();
   test_stop_wrap();
   test_reset();
