@@ -62,6 +62,12 @@ VERILATOR_ONE_FILE := -MAKEFLAGS VM_PARALLEL_BUILDS=0
 # failure, which is all a kill needs. make test and make test-<unit> run every seed.
 unit_fail_fast = [ -z "$(FAIL_FAST)" ] || [ $$$(1) -eq 0 ] || exit 1
 
+# Every unit run starts from random initial state drawn from its seed. The build flags
+# --x-assign unique and --x-initial unique only let the run choose its initial values, and
+# without these arguments every unreset flop and memory word starts at 0. The seed must not be
+# 0, because Verilator then takes one from the clock.
+unit_random_start = +verilator+rand+reset+2 +verilator+seed+$(1)
+
 # Verilator's makefiles compile through ccache when it is installed. The mutant copies and the
 # testbenches that share the Verilator runtime then reuse the objects of unchanged files.
 OBJCACHE ?= $(shell command -v ccache)

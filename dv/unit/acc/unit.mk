@@ -37,14 +37,15 @@ build-acc: $(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add $(foreach build,$(BUILDS),$(B
 
 test-acc: $(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-acc-$(build)/Vtb_acc)
 	@status=0; \
-	$(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add +verilator+coverage+file+$(BUILD_DIR)/unit-acc-fp32/run.dat \
+	$(BUILD_DIR)/unit-acc-fp32/Vtb_fp32_add $(call unit_random_start,1) \
+	  +verilator+coverage+file+$(BUILD_DIR)/unit-acc-fp32/run.dat \
 	  > $(BUILD_DIR)/unit-acc-fp32/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-acc-fp32/run.log | head -n 30; \
 	$(call unit_fail_fast,status); \
 	$(foreach build,$(BUILDS), \
 	  for seed in $(ACC_SEEDS_$(build)); do \
 	    echo "test-acc $(build): seed $$seed"; \
-	    $(BUILD_DIR)/unit-acc-$(build)/Vtb_acc +seed=$$seed \
+	    $(BUILD_DIR)/unit-acc-$(build)/Vtb_acc +seed=$$seed $(call unit_random_start,$$seed) \
 	      +verilator+coverage+file+$(BUILD_DIR)/unit-acc-$(build)/seed$$seed.dat \
 	      > $(BUILD_DIR)/unit-acc-$(build)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-acc-$(build)/seed$$seed.log \

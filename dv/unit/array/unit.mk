@@ -40,7 +40,7 @@ test-array-large test-array-small: test-array-%: $(BUILD_DIR)/unit-array-%/Vtb_a
 	@status=0; \
 	for seed in $(ARRAY_SEEDS_$*); do \
 	  echo "test-array $*: seed $$seed, $(ARRAY_ROWS_$*) rows"; \
-	  $(BUILD_DIR)/unit-array-$*/Vtb_array +verilator+seed+$$seed +rows=$(ARRAY_ROWS_$*) \
+	  $(BUILD_DIR)/unit-array-$*/Vtb_array $(call unit_random_start,$$seed) +rows=$(ARRAY_ROWS_$*) \
 	    +verilator+coverage+file+$(BUILD_DIR)/unit-array-$*/seed$$seed.dat \
 	    > $(BUILD_DIR)/unit-array-$*/seed$$seed.log 2>&1 || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|  |%Error|\[)" $(BUILD_DIR)/unit-array-$*/seed$$seed.log | head -n 30; \
@@ -66,7 +66,7 @@ test-array-round: $(BUILD_DIR)/unit-array-round/Vtb_colred_round
 	@status=0; \
 	for seed in $(ROUND_SEEDS); do \
 	  echo "test-array-round: seed $$seed"; \
-	  $(BUILD_DIR)/unit-array-round/Vtb_colred_round +verilator+seed+$$seed \
+	  $(BUILD_DIR)/unit-array-round/Vtb_colred_round $(call unit_random_start,$$seed) \
 	    +verilator+coverage+file+$(BUILD_DIR)/unit-array-round/seed$$seed.dat \
 	    > $(BUILD_DIR)/unit-array-round/seed$$seed.log 2>&1 || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|  |%Error|\[)" $(BUILD_DIR)/unit-array-round/seed$$seed.log | head -n 30; \

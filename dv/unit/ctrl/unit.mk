@@ -31,7 +31,8 @@ $(BUILD_DIR)/unit-ctrl-%/Vjm_ctrl_tb: $(CTRL_DEPS)
 test-ctrl-large test-ctrl-small: test-ctrl-%: $(BUILD_DIR)/unit-ctrl-%/Vjm_ctrl_tb
 	@for seed in $(CTRL_SEEDS); do \
 	  echo "run ctrl $* seed $$seed"; \
-	  $< +seed=$$seed +verilator+coverage+file+$(<D)/run-$$seed.dat > $(<D)/run-$$seed.log 2>&1 || \
+	  $< +seed=$$seed $(call unit_random_start,$$seed) +verilator+coverage+file+$(<D)/run-$$seed.dat \
+	    > $(<D)/run-$$seed.log 2>&1 || \
 	    { grep -m20 -E 'FAIL|Error' $(<D)/run-$$seed.log; exit 1; }; \
 	  grep -E "^(PASS|FAIL)" $(<D)/run-$$seed.log; \
 	done

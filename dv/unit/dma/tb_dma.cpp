@@ -1032,9 +1032,16 @@ int main(int argc, char **argv) {
     if (arg.rfind("+phases=", 0) == 0) phases = std::atoi(arg.c_str() + 8);
   }
 
+  // Every bench constructs its own model, and the model takes its initial state from the
+  // context seed, so the seed is set again before each bench.
+  auto start_state = [](uint64_t seed) {
+    Verilated::threadContextp()->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+  };
+
   int failures = 0;
   for (uint64_t seed : seeds) {
     std::printf("dma %s seed %llu\n", kBuildName, static_cast<unsigned long long>(seed));
+    start_state(seed);
     Bench bench(seed);
     bench.reset();
     for (int phase = 0; phase < phases; phase++) {
@@ -1067,6 +1074,7 @@ int main(int argc, char **argv) {
 
   // rates at 0 and 200 cycles of memory latency
   {
+    start_state(seeds.front());
     Bench bench(7, "-rate");
     bench.reset();
     uint32_t long_bytes = 4096u * kBusBytes;

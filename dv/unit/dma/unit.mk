@@ -28,7 +28,7 @@ test-dma: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-dma-$(build)/Vtb_dma)
 	for build in $(BUILDS); do \
 	  for seed in $(DMA_UNIT_SEEDS); do \
 	    echo "test-dma $$build seed $$seed"; \
-	    $(BUILD_DIR)/unit-dma-$$build/Vtb_dma +seed=$$seed \
+	    $(BUILD_DIR)/unit-dma-$$build/Vtb_dma +seed=$$seed $(call unit_random_start,$$seed) \
 	      +verilator+coverage+file+$(BUILD_DIR)/unit-dma-$$build/seed$$seed.dat > $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log 2>&1 \
 	      || status=1; \
 	    grep -E "^(ERROR|%Error|%Fatal|dma )" $(BUILD_DIR)/unit-dma-$$build/seed$$seed.log | head -n 60; \

@@ -37,7 +37,8 @@ test-feed-large test-feed-small: test-feed-%: $(BUILD_DIR)/unit-feed-%/Vtb_feed
 	@status=0; \
 	for seed in $(FEED_SEEDS); do \
 	  echo "test-feed $*: seed $$seed"; \
-	  $(BUILD_DIR)/unit-feed-$*/Vtb_feed +seed=$$seed +verilator+coverage+file+$(BUILD_DIR)/unit-feed-$*/seed$$seed.dat \
+	  $(BUILD_DIR)/unit-feed-$*/Vtb_feed +seed=$$seed $(call unit_random_start,$$seed) \
+	    +verilator+coverage+file+$(BUILD_DIR)/unit-feed-$*/seed$$seed.dat \
 	    > $(BUILD_DIR)/unit-feed-$*/seed$$seed.log 2>&1 \
 	    || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|rows|request|first|scaled|%Error|\[)" $(BUILD_DIR)/unit-feed-$*/seed$$seed.log | head -n 30; \

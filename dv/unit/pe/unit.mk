@@ -24,7 +24,7 @@ test-pe-large test-pe-small: test-pe-%: $(BUILD_DIR)/unit-pe-%/Vtb_pe
 	@status=0; \
 	for seed in $(PE_SEEDS); do \
 	  echo "test-pe $*: seed $$seed"; \
-	  $(BUILD_DIR)/unit-pe-$*/Vtb_pe +verilator+seed+$$seed +verilator+coverage+file+$(BUILD_DIR)/unit-pe-$*/seed$$seed.dat \
+	  $(BUILD_DIR)/unit-pe-$*/Vtb_pe $(call unit_random_start,$$seed) +verilator+coverage+file+$(BUILD_DIR)/unit-pe-$*/seed$$seed.dat \
 	    > $(BUILD_DIR)/unit-pe-$*/seed$$seed.log 2>&1 || status=1; \
 	  grep -E "^(ERROR|PASS|FAIL|  |%Error)" $(BUILD_DIR)/unit-pe-$*/seed$$seed.log | head -n 30; \
 	  $(call unit_fail_fast,status); \

@@ -31,7 +31,7 @@ test-sb: $(foreach config,$(SB_CONFIGS),$(BUILD_DIR)/unit-sb-$(config)/Vtb_sb)
 	$(foreach config,$(SB_CONFIGS), \
 	  for seed in $(SB_SEEDS); do \
 	    echo "test-sb $(config): seed $$seed"; \
-	    $(BUILD_DIR)/unit-sb-$(config)/Vtb_sb +seed=$$seed \
+	    $(BUILD_DIR)/unit-sb-$(config)/Vtb_sb +seed=$$seed $(call unit_random_start,$$seed) \
 	      +verilator+coverage+file+$(BUILD_DIR)/unit-sb-$(config)/seed$$seed.dat \
 	      > $(BUILD_DIR)/unit-sb-$(config)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_sb|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-sb-$(config)/seed$$seed.log \

@@ -35,7 +35,7 @@ test-seq: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-seq-$(build)/Vtb_seq)
 	$(foreach build,$(BUILDS), \
 	  for seed in $(SEQ_SEEDS); do \
 	    echo "test-seq $(build): seed $$seed"; \
-	    $(BUILD_DIR)/unit-seq-$(build)/Vtb_seq +seed=$$seed \
+	    $(BUILD_DIR)/unit-seq-$(build)/Vtb_seq +seed=$$seed $(call unit_random_start,$$seed) \
 	      +verilator+coverage+file+$(BUILD_DIR)/unit-seq-$(build)/seed$$seed.dat \
 	      > $(BUILD_DIR)/unit-seq-$(build)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|PASS|FAIL|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-seq-$(build)/seed$$seed.log \
@@ -51,7 +51,7 @@ seq-rate: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-seq-$(build)/Vtb_seq)
 	@status=0; \
 	$(foreach build,$(BUILDS), \
 	  echo "seq-rate $(build)"; \
-	  $(BUILD_DIR)/unit-seq-$(build)/Vtb_seq +rate > $(BUILD_DIR)/unit-seq-$(build)/rate.log 2>&1 \
+	  $(BUILD_DIR)/unit-seq-$(build)/Vtb_seq +rate $(call unit_random_start,1) > $(BUILD_DIR)/unit-seq-$(build)/rate.log 2>&1 \
 	    || status=1; \
 	  grep -E "^(ERROR|%Error|%Fatal|\[)" $(BUILD_DIR)/unit-seq-$(build)/rate.log | head -n 30; \
 	  grep -q "^\[tb_seq\] 0 errors" $(BUILD_DIR)/unit-seq-$(build)/rate.log || status=1;) \

@@ -34,7 +34,7 @@ test-sfu: $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-sfu-$(build)/Vtb_sfu)
 	    test=$${run%:*}; seed=$${run#*:}; \
 	    log=$(BUILD_DIR)/unit-sfu-$(build)/$$test-$$seed.log; \
 	    echo "test-sfu $(build): $$test seed $$seed"; \
-	    $(BUILD_DIR)/unit-sfu-$(build)/Vtb_sfu +test=$$test +seed=$$seed \
+	    $(BUILD_DIR)/unit-sfu-$(build)/Vtb_sfu +test=$$test +seed=$$seed $(call unit_random_start,$$seed) \
 	      +verilator+coverage+file+$${log%.log}.dat \
 	      +cycles=$(SFU_CYCLES_$(build)) > $$log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_sfu|%Error|%Fatal)" $$log | head -n 30; \

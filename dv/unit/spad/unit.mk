@@ -34,7 +34,7 @@ $(foreach shape,$(SPAD_RAM_SHAPES),test-spad-ram-$(shape)): test-spad-ram-%: \
 		$(BUILD_DIR)/unit-spad-ram/%/obj/Vtb
 	@echo "jm_ram_sp $*: seed 1"
 	@log=$(BUILD_DIR)/unit-spad-ram/$*/seed1.log; \
-	if $< +verilator+seed+1 +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; then \
+	if $< $(call unit_random_start,1) +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; then \
 	  tail -n 3 $$log; \
 	else \
 	  tail -n 30 $$log; \
@@ -55,7 +55,7 @@ test-spad-large test-spad-small: test-spad-%: $(BUILD_DIR)/unit-spad-%/obj/Vtb
 	for seed in $(SPAD_UNIT_SEEDS); do \
 	  echo "spad $*: seed $$seed"; \
 	  log=$(BUILD_DIR)/unit-spad-$*/seed$$seed.log; \
-	  if $< +verilator+seed+$$seed +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; then \
+	  if $< $(call unit_random_start,$$seed) +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; then \
 	    tail -n 16 $$log; \
 	  else \
 	    tail -n 30 $$log; \

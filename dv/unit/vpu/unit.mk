@@ -73,15 +73,17 @@ build-vpu: $(VPU_BINARIES)
 
 test-vpu: $(VPU_BINARIES)
 	@status=0; \
-	$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-mul/run.dat \
+	$(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(call unit_random_start,1) \
+	  +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-mul/run.dat \
 	  > $(BUILD_DIR)/unit-vpu-mul/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-mul/run.log | head -n 30; \
 	$(call unit_fail_fast,status); \
-	$(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-cvt/run.dat > $(BUILD_DIR)/unit-vpu-cvt/run.log 2>&1 || status=1; \
+	$(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt $(call unit_random_start,1) \
+	  +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-cvt/run.dat > $(BUILD_DIR)/unit-vpu-cvt/run.log 2>&1 || status=1; \
 	grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-cvt/run.log | head -n 30; \
 	$(call unit_fail_fast,status); \
 	$(foreach build,$(BUILDS), \
-	  $(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce \
+	  $(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce $(call unit_random_start,1) \
 	    +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-reduce-$(build)/run.dat \
 	    > $(BUILD_DIR)/unit-vpu-reduce-$(build)/run.log 2>&1 \
 	    || status=1; \
@@ -89,7 +91,7 @@ test-vpu: $(VPU_BINARIES)
 	  $(call unit_fail_fast,status);) \
 	$(foreach build,$(BUILDS), \
 	  for seed in $(VPU_PP_SEEDS_$(build)); do \
-	    $(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu +seed=$$seed \
+	    $(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu +seed=$$seed $(call unit_random_start,$$seed) \
 	      +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.dat \
 	      > $(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.log 2>&1 || status=1; \
 	    grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.log | head -n 30; \
