@@ -48,7 +48,8 @@ module tb_acc
   endclass
 
   logic clk;
-  logic rst_n;
+  // reset starts high, so that its assertion at time 0 is an edge for the asynchronous flops
+  logic rst_n = 1'b1;
   logic cmd_eng_abort;
   acc_upd_t [COLS-1:0] colred_acc_upd;
   logic seq_acc_take_valid;

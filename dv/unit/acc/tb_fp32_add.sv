@@ -10,7 +10,8 @@ module tb_fp32_add;
   );
 
   logic clk;
-  logic rst_n;
+  // reset starts high, so that its assertion at time 0 is an edge for the asynchronous flops
+  logic rst_n = 1'b1;
   logic in_valid;
   logic in_int;
   logic [31:0] in_a;

@@ -9,7 +9,9 @@ module tb_colred_round
   localparam int unsigned LATENCY = 5;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // reset falls at time 0, so that the asynchronous flops see an edge before the first clock
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
 
   always #5 clk = ~clk;
 

@@ -15,7 +15,9 @@ module jm_ctrl_tb
   localparam longint unsigned CQ_BASE = 48'h0000_0002_0008;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // reset falls at time 0, so that the asynchronous flops see an edge before the first clock
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
 
   always #1 clk = ~clk;
 

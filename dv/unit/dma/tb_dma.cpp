@@ -205,7 +205,10 @@ class Bench {
     failures_++;
   }
 
+  // rst_n is raised for one evaluation first, so that its fall is an edge for the asynchronous flops
   void reset() {
+    top_->rst_n = 1;
+    top_->eval();
     top_->rst_n = 0;
     top_->engine_abort = 0;
     clear_inputs();

@@ -79,7 +79,9 @@ module tb_feed
   } live_pass_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // reset falls at time 0, so that the asynchronous flops see an edge before the first clock
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
 
   logic cmd_seq_mm_valid;
   logic cmd_seq_mm_ready;

@@ -20,7 +20,9 @@ module tb_pe
   endfunction
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // reset falls at time 0, so that the asynchronous flops see an edge before the first clock
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
 
   always #5 clk = ~clk;
 

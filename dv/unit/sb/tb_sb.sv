@@ -24,7 +24,9 @@ module tb_sb #(
   } cmd_state_e;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // reset falls at time 0, so that the asynchronous flops see an edge before the first clock
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
 
   logic cmd_sb_reg_valid;
   logic sb_cmd_reg_ready;

@@ -126,10 +126,13 @@ int main(int argc, char** argv) {
 
     Stimulus stimulus(seed);
 
-    // reset
+    // reset, lowered after the first evaluation so that the asynchronous flops see an edge
     top->clk = 0;
-    top->rst_n = 0;
+    top->rst_n = 1;
     top->valid = 0;
+    top->eval();
+    top->rst_n = 0;
+    top->eval();
     for (int i = 0; i < 4; ++i) {
         top->clk = 1;
         top->eval();

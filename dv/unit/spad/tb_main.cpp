@@ -15,6 +15,10 @@ int main(int argc, char** argv) {
     // reset held for four cycles, released on a falling edge
     constexpr uint64_t reset_edges = 8;
     top->clk = 0;
+    top->rst_n = 1;
+    top->eval();
+
+    // lowered after the first evaluation, so that the asynchronous flops see an edge
     top->rst_n = 0;
     top->eval();
     for (uint64_t edge = 1; !context->gotFinish(); ++edge) {

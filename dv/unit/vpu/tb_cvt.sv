@@ -14,7 +14,8 @@ module tb_cvt;
   );
 
   logic clk;
-  logic rst_n;
+  // reset starts high, so that its assertion at time 0 is an edge for the asynchronous flops
+  logic rst_n = 1'b1;
   logic in_valid;
   jm_pp_in_fmt_e in_fmt;
   jm_out_fmt_e out_fmt;

@@ -9,7 +9,8 @@ module tb_fp32_mul;
   );
 
   logic clk;
-  logic rst_n;
+  // reset starts high, so that its assertion at time 0 is an edge for the asynchronous flops
+  logic rst_n = 1'b1;
   logic in_valid;
   logic [31:0] in_a;
   logic [31:0] in_b;

@@ -12,7 +12,8 @@ module tb_reduce #(
   import "DPI-C" function int unsigned jm_ref_row_reduce(input int unsigned is_max);
 
   logic clk;
-  logic rst_n;
+  // reset starts high, so that its assertion at time 0 is an edge for the asynchronous flops
+  logic rst_n = 1'b1;
   logic in_valid;
   logic in_max;
   logic in_row_last;

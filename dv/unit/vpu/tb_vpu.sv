@@ -40,7 +40,8 @@ module tb_vpu
   localparam int unsigned WATCHDOG = 200_000;
 
   logic clk;
-  logic rst_n;
+  // reset starts high, so that its assertion at time 0 is an edge for the asynchronous flops
+  logic rst_n = 1'b1;
   logic cmd_vpu_pp_valid;
   logic cmd_vpu_pp_ready;
   jm_pp_desc_t cmd_vpu_pp;
