@@ -50,11 +50,47 @@ void AxiMem::reset() {
   prev_ar_pending_ = false;
   prev_aw_pending_ = false;
   prev_w_pending_ = false;
+  for (int id = 0; id < 16; id++) read_ended_[id] = write_ended_[id] = false;
 }
 
 size_t AxiMem::watch(uint64_t low, uint64_t high) {
   watches.push_back(AddrWatch{low, high});
   return watches.size() - 1;
+}
+
+size_t AxiMem::watch_record(uint64_t record_addr, uint16_t id_mask) {
+  record_watches.push_back(RecordWatch{record_addr, id_mask});
+  return record_watches.size() - 1;
+}
+
+void AxiMem::late_burst(Transfer::Kind kind, uint8_t id, uint64_t addr, uint8_t len, uint64_t since) {
+  for (RecordWatch& watch : record_watches)
+    if (watch.seen && (watch.id_mask >> (id & 15) & 1))
+      watch.late.push_back(Transfer{kind, id, addr, len, 0, now_, since});
+}
+
+// called after the R beat of this edge and before its W and B are taken
+void AxiMem::open_record_watches(uint64_t addr) {
+  for (RecordWatch& watch : record_watches) {
+    if (watch.seen || watch.record_addr != addr) continue;
+    watch.seen = true;
+    watch.record_valid = aw_since_;
+    watch.record_cycle = now_;
+    auto open = [&](const char* kind, uint8_t id, uint64_t burst_addr, const std::string& state) {
+      watch.open.push_back(std::string(kind) + " id " + hex(id) + " addr " + hex(burst_addr) + " " + state);
+    };
+    for (int id = 0; id < 16; id++) {
+      if (!(watch.id_mask >> id & 1)) continue;
+      for (const Burst& burst : reads_[id]) open("AR", burst.id, burst.addr, "still reading");
+      for (const Response& response : b_queues_[id]) open("AW", response.id, response.addr, "without its B");
+      if (read_ended_[id] && read_end_[id] >= watch.record_valid)
+        watch.open.push_back("a read of id " + hex(id) + " ended in cycle " + std::to_string(read_end_[id]));
+      if (write_ended_[id] && write_end_[id] >= watch.record_valid)
+        watch.open.push_back("a write of id " + hex(id) + " took its B in cycle " + std::to_string(write_end_[id]));
+    }
+    for (const Burst& burst : aw_queue_)
+      if (watch.id_mask >> (burst.id & 15) & 1) open("AW", burst.id, burst.addr, "without all its W beats");
+  }
 }
 
 uint32_t AxiMem::reads_in(uint64_t low, uint64_t high) const {
@@ -274,6 +310,7 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     reads_[out.arid & 15].push_back(burst);
     if (log_transfers)
       transfers.push_back(Transfer{Transfer::kAr, out.arid, out.araddr, out.arlen, 0, now_, ar_since_});
+    late_burst(Transfer::kAr, out.arid, out.araddr, out.arlen, ar_since_);
     read_bursts++;
     read_lengths[burst.beats]++;
     IdTraffic& traffic_of_id = traffic[out.arid & 15];
@@ -300,6 +337,8 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
         queue.pop_front();
         outstanding_reads--;
         read_ended = true;
+        read_end_[r_id_] = now_;
+        read_ended_[r_id_] = true;
       }
     }
     r_held_ = false;
@@ -315,6 +354,8 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
     aw_queue_.push_back(burst);
     if (log_transfers)
       transfers.push_back(Transfer{Transfer::kAw, out.awid, out.awaddr, out.awlen, 0, now_, aw_since_});
+    if (out.awid == kIdRecord) open_record_watches(out.awaddr);
+    late_burst(Transfer::kAw, out.awid, out.awaddr, out.awlen, aw_since_);
     write_bursts++;
     write_lengths[uint32_t(out.awlen) + 1]++;
     IdWriteTraffic& writes_of_id = write_traffic[out.awid & 15];
@@ -356,6 +397,8 @@ void AxiMem::clock(const AxiMasterOut& out, const AxiMasterIn& in, uint64_t cycl
       transfers.push_back(Transfer{Transfer::kB, b_resp_.id, b_resp_.addr, 0, b_resp_.resp, now_});
     outstanding_writes--;
     last_b = now_;
+    write_end_[b_resp_.id & 15] = now_;
+    write_ended_[b_resp_.id & 15] = true;
     b_held_ = false;
   }
 

@@ -132,6 +132,20 @@ struct Transfer {
   uint64_t valid_cycle = 0;
 };
 
+// Bursts of the IDs in id_mask around the AW of the completion record at record_addr, the
+// first one accepted after the watch was made. A burst counts as open when it was still
+// outstanding in the cycle in which that AWVALID rose, and as late when it was accepted in
+// that cycle or after it.
+struct RecordWatch {
+  uint64_t record_addr;
+  uint16_t id_mask;
+  bool seen = false;
+  uint64_t record_valid = 0;
+  uint64_t record_cycle = 0;
+  std::vector<std::string> open;
+  std::vector<Transfer> late;
+};
+
 struct WriteEvent {
   uint8_t id;
   uint64_t addr;
@@ -154,6 +168,8 @@ class AxiMem {
   uint32_t writes_in(uint64_t low, uint64_t high) const;
   // index of a new watch on bursts that start in [low, high)
   size_t watch(uint64_t low, uint64_t high);
+  // index of a new watch on the record write at record_addr, see RecordWatch
+  size_t watch_record(uint64_t record_addr, uint16_t id_mask);
   void clear_peaks() { peak_reads = outstanding_reads; peak_writes = outstanding_writes; }
   // an AR or AW shown in the last cycle and not accepted
   bool ar_waiting() const { return prev_ar_pending_; }
@@ -172,6 +188,7 @@ class AxiMem {
   std::vector<ErrorEvent> error_events;
   std::vector<WriteEvent> small_writes;
   std::vector<AddrWatch> watches;
+  std::vector<RecordWatch> record_watches;
   bool log_transfers = false;
   std::vector<Transfer> transfers;
   uint64_t read_bursts = 0;
@@ -220,6 +237,8 @@ class AxiMem {
   bool check_burst(const char* channel, uint8_t id, uint64_t addr, uint8_t len, uint8_t size,
                    uint8_t burst, uint8_t cache, uint8_t prot);
   void finish_write(uint64_t cycle);
+  void open_record_watches(uint64_t addr);
+  void late_burst(Transfer::Kind kind, uint8_t id, uint64_t addr, uint8_t len, uint64_t since);
   void check_stable(const AxiMasterOut& out);
   uint32_t latency();
   bool chance(double rate);
@@ -250,6 +269,11 @@ class AxiMem {
   bool prev_w_pending_ = false;
   uint64_t ar_since_ = 0;
   uint64_t aw_since_ = 0;
+  // cycle of the edge that ended the last read and the last write burst of each ID
+  bool read_ended_[16] = {};
+  bool write_ended_[16] = {};
+  uint64_t read_end_[16] = {};
+  uint64_t write_end_[16] = {};
   AxiMasterOut prev_{};
 };
 

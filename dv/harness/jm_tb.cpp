@@ -572,6 +572,33 @@ void Tb::check_records(uint32_t first_slot, uint32_t count) {
          status_name(record.status) + " " + cause_name(record.cause));
 }
 
+size_t Tb::watch_record(uint32_t slot, std::initializer_list<uint8_t> ids) {
+  uint16_t mask = 0;
+  for (uint8_t id : ids) mask |= uint16_t(1u << (id & 15));
+  return axi.watch_record(model.cq_base() + 8ull * slot, mask);
+}
+
+void Tb::check_record_watch(size_t index, const std::string& what, uint64_t until) {
+  const RecordWatch& watch = axi.record_watches.at(index);
+  if (!watch.seen) {
+    check(false, what + ": no record write to " + hex(watch.record_addr) + " was seen");
+    return;
+  }
+  std::string record = "the record AW at " + hex(watch.record_addr) + " (AWVALID from cycle " +
+                       std::to_string(watch.record_valid) + ", accepted in " +
+                       std::to_string(watch.record_cycle) + ")";
+  std::vector<std::string> faults;
+  for (const auto& text : watch.open) faults.push_back(record + " came up while " + text);
+  for (const Transfer& transfer : watch.late)
+    if (transfer.valid_cycle < until)
+      faults.push_back(std::string(transfer.kind == Transfer::kAr ? "AR" : "AW") + " id " + hex(transfer.id) +
+                       " addr " + hex(transfer.addr) + " accepted in cycle " + std::to_string(transfer.cycle) +
+                       ", after " + record);
+  for (size_t i = 0; i < faults.size() && i < 8; i++) check(false, what + ": " + faults[i]);
+  if (faults.size() > 8)
+    check(false, what + ": " + std::to_string(faults.size() - 8) + " more bursts around the record");
+}
+
 void Tb::dump(const std::string& file, const void* data, uint64_t bytes) {
   std::ofstream stream(options.out_dir + "/" + file, std::ios::binary);
   stream.write(static_cast<const char*>(data), std::streamsize(bytes));

@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <functional>
+#include <initializer_list>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -90,6 +91,10 @@ class Tb {
   void run_model();
   void compare_with_model();
   void check_records(uint32_t first_slot, uint32_t count);
+  // The next record of slot must find no burst of these IDs outstanding when its AWVALID rises,
+  // and none may come after it before cycle until (the start of a later command of those IDs).
+  size_t watch_record(uint32_t slot, std::initializer_list<uint8_t> ids);
+  void check_record_watch(size_t index, const std::string& what, uint64_t until = ~0ull);
   std::vector<Record> dut_records(uint32_t first_slot, uint32_t count);
   void dump(const std::string& name, const void* data, uint64_t bytes);
   void note(const std::string& text);
