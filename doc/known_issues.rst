@@ -1,9 +1,9 @@
 Known issues
 ============
 
-One top-level test fails, ``dma_load_beside_matmul`` on the large build.
-It is listed with its build in ``dv/tests/known_failures.txt``, so ``make
-test-top-large`` reports it as a known failure. Every figure below names
+Two top-level tests fail, ``dma_load_beside_matmul`` and
+``pp_rate_fp32_to_fp32``, both on the large build. They are listed with their build in ``dv/tests/known_failures.txt``, so ``make
+test-top-large`` reports them as known failures. Every figure below names
 the make target that measured it and, where it was recorded, the commit.
 
 Features not built
@@ -91,6 +91,22 @@ The stimulus of each test is in ``dv/tests/README.rst`` (Test plan).
        beside the feeder at 0.825 lines per cycle, the rest at 1.0),
        which was not run. The figures come from monitors bound into ``jm_spad``
        and ``jm_cmd_retire`` for one run, which are not kept.
+
+   * - ``pp_rate_fp32_to_fp32``, large build, seed 2539
+     - An FP32 to FP32 post-process of 256 values per row with its
+       destination at 0x40200 takes 16.500 cycles per row of 16 source
+       beats (396 cycles for 24 rows against the test's pass figure of
+       387). At 0x40000, 0x40100 and 0x40300 it takes 16.000 to 16.042.
+       The small build passes.
+     - ``make top-large-pp_rate_fp32_to_fp32`` on the RTL of 34d016c,
+       and at ab8d2cd before the arbiter let the write go first
+     - Source and destination each take one scratchpad line per beat, so
+       neither port has slack. Where the two address streams fall on the
+       same bank in the same cycle, the cycle is lost on one side, and
+       giving the write the bank over the post-processor's own read
+       (which keeps BF16 to FP32 at 16.000) cannot remove it. A fix needs
+       a second access per bank and cycle or a placement of the stream
+       that avoids the collision, and was not attempted.
 
 Targets missed
 --------------
@@ -577,6 +593,40 @@ Limits of the design
      - The AXI4 protocol lets the memory answer only the IDs it was given.
        ``jm_axi_mst_chk`` asserts that every R and B matches an
        outstanding burst of its ID.
+   * - CLEAR_ERROR written while an abort that follows a halt is running
+     - The write is answered OKAY and dropped, because CLEAR_ERROR is taken
+       only in the run state. HALTED stays set after the abort, and a
+       second CLEAR_ERROR is needed.
+     - A probe of the control testbench on cd4ea41 (a decode failure
+       halts the engine, four fences are published, then ABORT and
+       CLEAR_ERROR at 60 cycles of memory latency, STATUS read as 0x2
+       afterwards). No test is kept.
+     - The specification does not exempt such a write, so this is a
+       defect. It was found after the abort repairs and is not mended.
+   * - DMA traffic of a failed matmul
+     - The DMA learns that a sequencer job failed when the failing
+       descriptor's engine reports done, not at the error beat, so bursts
+       walked in between are still issued (8 of 72 in the DMA testbench's
+       failure phase). Write bursts already planned or buffered are
+       issued too. The DMA keeps only the latest failing job, so when two
+       jobs fail before the drain the earlier one's descriptors run
+       normally.
+     - ``make test-dma`` (failure phase), ``make test-seq``
+     - The sequencer reports the failure only once no descriptor of the
+       job is on offer or in the DMA, so the record still follows the
+       last beat and response of the job. Only the drain takes longer.
+       The depth of 4 of the sequencer's done queues comes from the three
+       jobs that can have descriptors in flight, which is reasoned and
+       not proved.
+   * - Matmul drain rate with C in memory
+     - The condition of the drain row of Rates is needed but not enough.
+       With a staging region of 16 KiB (T = 128) the store of each C
+       buffer completes within the drain of the other, and a drain-bound
+       512 x 64 x 16 INT8 matmul still takes 4.35 cycles per row of 4
+       beats on the small build, against 4.0.
+     - A probe on the small build at 6a8519a, not kept
+     - Tile n + 2 must also be taken and computed before its own drain.
+       The specification states the store condition only.
 
 Limits of the verification
 --------------------------
@@ -588,6 +638,22 @@ Limits of the verification
      - Limit
      - Measured by
      - Reason
+   * - Random start of memories
+     - Verilator draws one random value per variable, so every word of a
+       memory starts with the same value for a given seed, in the RTL
+       (RAMs, FIFOs, register files) and in the testbenches alike.
+     - Probe module on Verilator 5.052, outside the repository
+     - A fault that confuses one unwritten word with another is not
+       found by the random start.
+   * - Rules of the specification without a test of their own
+     - The register read order against a write accepted in the same
+       cycle, the ERR registers after an abort that takes precedence over
+       a drain, the choice of the oldest of several failing commands, a
+       W1C clear on the edge of a set, and the bound of t+2 on rows that
+       enter the array after an ABORT response are stated from the RTL and
+       from probes of the small build. No kept test checks them directly.
+     - Probes on the small build at 6a8519a, not kept
+     - Found when the points were written into the specification.
    * - Outstanding count on an edge at the limit
      - The rule lets a burst be accepted on the edge on which another
        ends at the limit of 64 reads or 32 writes. The design never did
