@@ -302,6 +302,20 @@ carries the 0.52 ns port delays on every port.
      - ``make pnr-synth-<row>`` at b00e2e2 with OpenSTA and the project
        SDC, no wires
      - ``make synth`` of the tops was not run after the change.
+   * - ``make synth`` on the RTL of this tree
+     - Not run since the abort controls of ``jm_cmd_control`` and
+       ``jm_cmd_retire``, the failure tracking of ``jm_seq`` and
+       ``jm_dma``, the beat ring of ``jm_dma_wr_buf`` and the read yield
+       of ``jm_spad_arb`` changed. Of the rows that hold them,
+       ``cmd_control``, ``cmd_retire``, ``dma_agen_rd``, ``dma_agen_wr``
+       and ``dma_wr_buf`` (reduced) passed layout on the changed RTL, and
+       ``spad``, ``seq``, ``seq_large``, ``cmd``, ``dma``, ``dma_rd`` and
+       ``dma_wr`` have no layout.
+     - ``make pnr-<row>`` (``syn/README.rst``, Layout results)
+     - A synthesis of the tops takes about 7 GB and did not fit beside
+       the layouts and the large-build tests. The write buffer at full
+       size had 1.265 ns of register to register slack in a flow
+       synthesis at 2d13a79 (OpenSTA, WC, no wires).
    * - Registered copies of the B scale valid and bank bits in
        ``jm_colred`` (``doc/units/array.rst``, Column reduction)
      - 2,062 flops in the large build and 514 in the small build, where
