@@ -132,8 +132,9 @@ Targets missed
        large build (87.1% at 907a750, not a target, bounded by the drain
        of four-byte results).
    * - Layout of every unit at 2.08 ns at the WC and BC corners
-     - 34 of the 58 rows pass with the port delays of the interface
-       specification, 2 passed with the earlier SDC and 22 have no result
+     - 32 of the 58 rows pass with the port delays of the interface
+       specification on the current RTL, 5 passed with the earlier
+       minimum input delay of 0.20 ns and 21 have no result
      - ``make pnr``, each row on its own commit (``syn/README.rst``,
        Layout)
      - Rows not reached in the time available, and the reasons of the
@@ -338,18 +339,21 @@ its figures and commit is in ``syn/README.rst`` (Layout).
      - State
      - Measured by
      - Reason
-   * - ``seq``, ``seq_large``, ``dma_rd_pack``, ``dma_wr_buf``,
-       ``cmd_decode``, ``feed_wtcol``, ``spad``, ``pe_col``,
-       ``acc_slice_large``, ``vpu_src``, ``vpu_reduce``, ``vpu_out``,
-       ``sfu_reduce``, and the cut rows ``cmd``, ``dma``, ``dma_rd``,
-       ``dma_wr``, ``feed``, ``pe_array``, ``colred`` and ``vpu``
+   * - ``seq``, ``seq_large``, ``dma_rd_pack``, ``cmd_decode``,
+       ``feed_wtcol``, ``spad``, ``pe_col``, ``acc_slice_large``,
+       ``vpu_src``, ``vpu_reduce``, ``vpu_out``, ``sfu_reduce``, and the
+       cut rows ``cmd``, ``dma``, ``dma_rd``, ``dma_wr``, ``feed``,
+       ``pe_array``, ``colred`` and ``vpu``
      - Not run
      - ``make pnr-report``
-     - Not reached in the time available. The rows are laid out one or
-       two at a time with no other large job beside them, and took 1 to
-       92 minutes each with 4 to 8 threads on a shared machine. The sequencer,
-       ``cmd_decode``, ``feed_wtcol``, ``spad``, ``pe_col`` and
-       ``acc_slice_large`` need an hour or more each.
+     - Not reached in the time available. The rows are laid out two or
+       three at a time with no other large job beside them, and took 4 to
+       53 minutes each with 2 or 3 threads on a shared machine. The
+       sequencer, ``cmd_decode``, ``feed_wtcol``, ``spad``, ``pe_col`` and
+       ``acc_slice_large`` need an hour or more each, and ``spad`` about
+       19 GB. ``spad``, ``seq``, ``seq_large``, ``cmd``, ``dma``,
+       ``dma_rd`` and ``dma_wr`` hold RTL that changed in the current
+       tree.
    * - ``acc`` (cut row)
      - No result. The out-of-memory killer stopped the detailed router at
        23.9 GB in its third guide iteration, on a core of 190 um at 1.5%
@@ -358,27 +362,22 @@ its figures and commit is in ``syn/README.rst`` (Layout).
      - The router's memory grows with the core area. Since fd26977 the
        cut rows under 20% place their pins on two layers of each
        direction, and ``acc`` runs at 6%, which has not been laid out.
+   * - ``sb``, ``axi_mst_large``, ``dma_intake``, ``cmd_fetch``,
+       ``feed_wt``
+     - Passed with the earlier minimum input delay of 0.20 ns
+     - ``make pnr-<row>`` on the commits of ``syn/README.rst`` (Layout
+       results)
+     - Not laid out again with the 0.10 ns of the current SDC in the time
+       available. Their hold at BC depends on it wherever an input enters
+       a flop directly, as in the 32 rows laid out again, which needed 0
+       to 1,097 hold buffers.
    * - Hold margin of inputs that enter a flop directly
-     - ``vpu_lane_in`` needed 90 hold buffers after clock tree synthesis
-       (worst -22 ps), all on the first stage of its three delay lines,
-       and its worst WC hold path after routing has 30 ps of slack
-       (174 ps of clock latency and 21 ps of library hold time against
-       the 0.20 ns minimum input delay)
-     - ``make pnr-vpu_lane_in`` at 4c281f3
-     - The minimum input delay covers a clock tree of about 0.2 ns. A
-       larger row whose tree is deeper and that registers its inputs
-       directly can need the same buffers.
-   * - ``colred_col``, ``acc_slice``
-     - Passed with the earlier SDC, whose minimum input delay was 0
-     - ``make pnr-colred_col`` at 5b331bd, ``make pnr-acc_slice`` at
-       b3d0ead
-     - Not laid out again with the port delays of the interface
-       specification. ``jm_acc_slice`` has also changed since (c3814b6).
-   * - ``feed_pick``
-     - Passed, before the restart condition of its walk counter changed in
-       one line
-     - ``make pnr-feed_pick`` at 91da83f, RTL changed at 187d5e2
-     - Not laid out again.
+     - The least hold slack after routing is 3 ps at BC in ``acc_slice``
+       and 3 ps at WC in ``feed_launch``, with 700 and 160 hold buffers
+     - ``make pnr-acc_slice``, ``make pnr-feed_launch`` at ab8d2cd
+     - The 0.10 ns minimum input delay leaves a flop that captures an
+       input directly less than its own clock latency, so the repair
+       buffers every such path to the margin and no further.
    * - Combinational paths from an input port to an output port of a row
      - 1.04 ns of the 2.08 ns clock
      - ``make pnr-iopath-<row>`` (``syn/README.rst``, Sizing)

@@ -86,7 +86,7 @@ counters.
 | Scratchpad worst wait of any requester | bounded | 15 cycles (8 for activations), proved | 46a01a4 | `make formal-spad` |
 | Worst setup slack before layout at 2.08 ns, ASAP7 slow corner, small build | 0 ns or more | 0.218 ns | a838706 | `make synth` |
 | The same, large build | 0 ns or more | 0.209 ns | 187d5e2 | `make synth` |
-| Layout of every unit at 2.08 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met, 34 of 58 rows pass, 22 have no result | per row | `make pnr` |
+| Layout of every unit at 2.08 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met, 32 of 58 rows pass on the current RTL and SDC, 5 passed with the earlier minimum input delay, 21 have no result | per row | `make pnr` |
 | Gate-level checks of the small build | one top-level test on the top netlist, every unit netlist leaves reset with known control outputs | not met. All 24 unit and block netlists pass the X check, and `gemm_s8_s8` and `pp_softmax` pass with the datapath as netlists under the RTL top. The whole top netlist has not run a test | a838706 | `make gates-x`, `make gates-mixed`, `make gates-top` |
 | Line and branch coverage of `rtl/`, unit testbenches and small-build top-level tests | 90% of each | 98.8% of lines (3,223 of 3,263), 98.0% of branches (1,880 of 1,918), 151 of 151 cover points | 187d5e2 | `make coverage` |
 | The same with the large build's top-level tests | 90% of each | 98.5% of lines (3,186 of 3,234), 96.9% of branches (1,793 of 1,850), 151 of 151 cover points | 36187e2 | `make coverage-large` |
@@ -96,17 +96,18 @@ counters.
 | `.ci/run` on a fresh clone, 2 cores | 100 CPU minutes, so that 2 cores finish within an hour | 90.7 CPU minutes (5,151 s user, 288 s system), 4,013 s beside a layout on all cores | 187d5e2 | `.ci/run` |
 
 The large build's top-level tests passed in `make test-top-large` on
-368dbf9, whose RTL is that of the current tree: 160 passed, 0 failed and
-1 known failure (`dma_load_beside_matmul`), in 90 minutes with six jobs
-beside CI (25,926 CPU seconds for the 158 runs). `abort_acted_cycle`
-also passed there with seeds 7 and 8.
+72fe6a3, whose RTL is that of the current tree: 169 passed, 0 failed and
+2 known failures (`dma_load_beside_matmul` and `pp_rate_fp32_to_fp32`),
+in about 50 minutes with six jobs beside CI and two layouts (9,128 CPU
+seconds for the 168 runs).
 
 ## Layout
 
 `make pnr` lays out the units one at a time with OpenROAD-flow-scripts
 on ASAP7 at 2.08 ns, with the port delays of `doc/interface.rst` (Port
-timing) on every port. 34 of the 58 rows pass with those delays, 2 more
-passed with the earlier SDC, and 22 have no result. `syn/README.rst`
+timing) on every port. 32 of the 58 rows pass with those delays on the
+RTL of the current tree, 5 more passed with the earlier minimum input
+delay of 0.20 ns and were not laid out again, and 21 have no result. `syn/README.rst`
 (Layout) gives every row with its figures and commit, and
 `doc/known_issues.rst` (Layout) the reason for each row that does not
 pass.
