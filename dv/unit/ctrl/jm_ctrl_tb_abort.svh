@@ -335,3 +335,202 @@ task automatic test_abort_landing();
   if (!landed.exists("abort while halted")) fail("no abort landed after the halt");
   restore_memory();
 endtask
+
+// control state in the cycle in which a CLEAR_ERROR write lands
+jm_cmd_pkg::jm_cmd_state_e clear_state;
+bit clear_halted;
+bit clear_aborting;
+bit clear_beside_record_failure;
+
+always @(posedge clk) begin
+  if (regs_cmd_ctrl.clear_error) begin
+    clear_state = u_cmd.ctl.state;
+    clear_halted = cmd_regs_status.halted;
+    clear_aborting = cmd_regs_status.aborting;
+    clear_beside_record_failure = u_cmd.rec_failed;
+  end
+end
+
+// An ABORT write and a second write close behind it. At gap 0 the second write is presented in
+// the cycle after the ABORT response, the earliest the register slave takes it.
+task automatic abort_then_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                                input int unsigned gap);
+  bit aw_fire;
+  bit w_fire;
+  logic [1:0] resp;
+  @(negedge clk);
+  s_axil_awaddr  = REG_CTRL;
+  s_axil_awvalid = 1'b1;
+  s_axil_wdata   = 32'h3;
+  s_axil_wstrb   = 4'hF;
+  s_axil_wvalid  = 1'b1;
+  s_axil_bready  = 1'b1;
+  while (s_axil_awvalid || s_axil_wvalid) begin
+    aw_fire = s_axil_awvalid && s_axil_awready;
+    w_fire  = s_axil_wvalid && s_axil_wready;
+    @(negedge clk);
+    if (aw_fire) s_axil_awvalid = 1'b0;
+    if (w_fire) s_axil_wvalid = 1'b0;
+  end
+  while (!s_axil_bvalid) @(negedge clk);
+  if (s_axil_bresp !== AXI_RESP_OKAY) fail("ABORT write not answered OKAY");
+  repeat (gap) @(negedge clk);
+  reg_write(addr, data, 4'hF, resp);
+  if (resp !== AXI_RESP_OKAY) fail($sformatf("write 0x%03h behind an ABORT resp %0d", addr, resp));
+endtask
+
+// halt by a decode failure, or by a failed record whose slot the abort then retires
+task automatic halt_before_clear(input bit record_error, input logic [15:0] tag);
+  int unsigned bad_slot;
+  if (record_error) begin
+    bad_slot = sw_tail;
+    u_mem.slverr_lo = CQ_BASE + 8 * bad_slot;
+    u_mem.slverr_hi = CQ_BASE + 8 * bad_slot + 8;
+    push_cmd(misc_cmd(OP_FENCE, tag), STAT_ABORTED);
+    doorbell();
+    wait_idle();
+    rd_check(REG_RING_HEAD, bad_slot);
+    check_halt("record error before an abort", CAUSE_RECORD_SLVERR, bad_slot, CQ_BASE + 8 * bad_slot);
+    clear_windows();
+  end else begin
+    push_cmd(misc_cmd(OP_FENCE, tag), STAT_DONE);
+    bad_slot = sw_tail;
+    push_cmd(misc_cmd(jm_opcode_e'(8'h33), tag + 16'd1), STAT_FAILED, CAUSE_OPCODE);
+    push_cmd(misc_cmd(OP_FENCE, tag + 16'd2), STAT_CANCELLED);
+    doorbell();
+    wait_idle();
+    check_records("decode failure before an abort");
+    check_halt("decode failure before an abort", CAUSE_OPCODE, bad_slot, 0);
+  end
+endtask
+
+// After a failed sweep step the engine can still be halted with a fence waiting. A second
+// CLEAR_ERROR runs it, and its record is then poisoned so that the next step starts clean.
+task automatic recover_after_clear();
+  wr(REG_CTRL, 32'h5);
+  wait_idle();
+  poison_records();
+  wr(REG_INT_STATUS, 32'h300);
+endtask
+
+function automatic void count_landing(ref int unsigned landed[string], input string name);
+  landed[name] = landed.exists(name) ? landed[name] + 1 : 1;
+endfunction
+
+// CLEAR_ERROR written in every cycle of an abort that follows a halt, after a decode failure
+// and after a record error. It must clear HALTED and the ERR registers for good, and a fence
+// published after the abort must run without a second CLEAR_ERROR.
+task automatic test_clear_during_abort();
+  int unsigned landed[string];
+  int unsigned failures_before;
+  string kind;
+  string name;
+  $display("test clear error during an abort");
+  setup_ring(4);
+  u_mem.min_latency = 0;
+  u_mem.max_latency = 0;
+  u_mem.ready_percent = 100;
+  u_mem.respond_percent = 100;
+
+  for (int record_error = 0; record_error < 2; record_error++) begin
+    bit after_abort = 1'b0;
+    kind = record_error ? "record error" : "decode failure";
+    failures_before = failures;
+    for (int gap = 0; !after_abort && gap < 200; gap++) begin
+      logic [15:0] tag;
+      tag = 16'(16'hB000 + 16 * gap + 16'h1000 * record_error);
+      halt_before_clear(record_error, tag);
+      for (int i = 0; i < 6; i++) push_cmd(misc_cmd(OP_FENCE, tag + 16'(4 + i)), STAT_ABORTED);
+      doorbell();
+      repeat ($urandom_range(20)) @(negedge clk);
+      abort_then_write(REG_CTRL, 32'h5, gap);
+      if (!clear_halted) fail($sformatf("%s: CLEAR_ERROR at gap %0d landed without a halt", kind, gap));
+      after_abort = !clear_aborting;
+      name = after_abort ? $sformatf("%s, after the abort", kind) :
+          $sformatf("%s, in state %0d", kind, clear_state);
+      count_landing(landed, name);
+      wait_idle();
+      check_records($sformatf("%s, CLEAR_ERROR %0d cycles after the ABORT", kind, gap));
+      rd_check(REG_STATUS, 0);
+      rd_check(REG_ERR_CAUSE, 0);
+      rd_check(REG_ERR_INDEX, 0);
+      rd_check(REG_ERR_ADDR_LO, 0);
+      rd_check(REG_ERR_ADDR_HI, 0);
+      rd_check(REG_INT_STATUS, 32'h200);
+      wr(REG_INT_STATUS, 32'h200);
+
+      push_cmd(misc_cmd(OP_FENCE, tag + 16'd10), STAT_DONE);
+      doorbell();
+      wait_idle();
+      check_records($sformatf("%s, fence after the abort with CLEAR_ERROR at %0d", kind, gap));
+      if (failures != failures_before) begin
+        recover_after_clear();
+        break;
+      end
+    end
+    if (!after_abort) fail($sformatf("%s: no CLEAR_ERROR landed after the abort", kind));
+  end
+
+  // an ABORTED record that fails after the CLEAR_ERROR halts with its own error
+  begin
+    bit in_finish = 1'b0;
+    kind = "failed ABORTED record";
+    failures_before = failures;
+    for (int gap = 0; !in_finish && gap < 200; gap++) begin
+      logic [15:0] tag;
+      int unsigned failing_slot;
+      tag = 16'(16'hD000 + 16 * gap);
+      halt_before_clear(1'b0, tag);
+      failing_slot = (sw_tail + 3) % ring_slots();
+      u_mem.slverr_lo = CQ_BASE + 8 * failing_slot;
+      u_mem.slverr_hi = CQ_BASE + 8 * failing_slot + 8;
+      for (int i = 0; i < 6; i++) begin
+        push_cmd(misc_cmd(OP_FENCE, tag + 16'(4 + i)), (i < 3) ? STAT_ABORTED : STAT_DONE);
+      end
+      doorbell();
+      abort_then_write(REG_CTRL, 32'h5, gap);
+      if (!clear_aborting) begin
+        fail($sformatf("%s: CLEAR_ERROR at gap %0d landed after the abort", kind, gap));
+        clear_windows();
+        break;
+      end
+      in_finish = (clear_state == jm_cmd_pkg::CMD_FINISH);
+      name = clear_beside_record_failure ? $sformatf("%s, beside the failure", kind) :
+          $sformatf("%s, in state %0d", kind, clear_state);
+      count_landing(landed, name);
+      wait_idle();
+      rd_check(REG_STATUS, 32'h2);
+      rd_check(REG_RING_HEAD, failing_slot);
+      rd_check(REG_ERR_CAUSE, 32'(CAUSE_RECORD_SLVERR));
+      rd_check(REG_ERR_INDEX, failing_slot);
+      rd_check(REG_ERR_ADDR_LO, 32'(CQ_BASE + 8 * failing_slot));
+      rd_check(REG_INT_STATUS, 32'h300);
+      wr(REG_INT_STATUS, 32'h300);
+      if (peek_record(failing_slot) !== '1) fail($sformatf("%s: record at slot %0d", kind, failing_slot));
+
+      // the record path repaired, the fences from the failed slot on run after CLEAR_ERROR
+      clear_windows();
+      clear_error();
+      check_records($sformatf("%s, CLEAR_ERROR %0d cycles after the ABORT", kind, gap));
+      if (failures != failures_before) begin
+        recover_after_clear();
+        break;
+      end
+    end
+    if (!in_finish) fail($sformatf("%s: no CLEAR_ERROR landed in the finish cycle", kind));
+  end
+
+  foreach (landed[key]) $display("  %s: %0d", key, landed[key]);
+  for (int record_error = 0; record_error < 2; record_error++) begin
+    kind = record_error ? "record error" : "decode failure";
+    for (int s = jm_cmd_pkg::CMD_DRAIN; s <= jm_cmd_pkg::CMD_FINISH; s++) begin
+      if (!landed.exists($sformatf("%s, in state %0d", kind, s)))
+        fail($sformatf("%s: no CLEAR_ERROR landed in state %0d of the abort", kind, s));
+    end
+  end
+  if (!landed.exists("failed ABORTED record, beside the failure"))
+    fail("no CLEAR_ERROR landed beside the failed ABORTED record");
+  if (!landed.exists($sformatf("failed ABORTED record, in state %0d", jm_cmd_pkg::CMD_DRAIN)))
+    fail("no CLEAR_ERROR landed in the drain ahead of the failed ABORTED record");
+  restore_memory();
+endtask

@@ -1063,6 +1063,7 @@ initial begin
   test_abort_record_error_drain();
   test_stop_older_waiting();
   test_abort_landing();
+  test_clear_during_abort();
   test_stop_wrap();
   test_reset();
   if (failures == 0) begin
