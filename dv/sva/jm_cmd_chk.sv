@@ -379,6 +379,20 @@ module jm_cmd_chk
       cmd_finish && !record_stop |-> cmd_regs_status.head == sweep_end)
   else $error("sweep ended at slot %0d before slot %0d", cmd_regs_status.head, sweep_end);
 
+  // CLEAR_ERROR while halted, in any state
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_cmd_ctrl.clear_error && cmd_regs_status.halted && !cmd_finish |=>
+      !cmd_regs_status.halted && cmd_regs_status.err_cause == CAUSE_NONE &&
+      cmd_regs_status.err_index == '0 && cmd_regs_status.err_addr == '0)
+  else $error("CLEAR_ERROR left HALTED or the ERR registers set");
+
+  // only a record error that the abort latched before the clear can halt again in the finish
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_cmd_ctrl.clear_error && cmd_regs_status.halted && cmd_finish |=>
+      !cmd_regs_status.halted || cmd_regs_status.err_cause == CAUSE_RECORD_SLVERR ||
+      cmd_regs_status.err_cause == CAUSE_RECORD_DECERR)
+  else $error("CLEAR_ERROR in the finish cycle left cause %0d", cmd_regs_status.err_cause);
+
   // error responses by requester
   typedef enum logic [2:0] {
     REQ_FETCH,

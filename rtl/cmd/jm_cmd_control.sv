@@ -98,13 +98,14 @@ module jm_cmd_control
 
   assign fetch_run = ctrl.enable && !halted_q && (state_q == CMD_RUN) && !stop_q && !abort_req_q &&
       !ctrl.issue_hold;
-  assign take_clear = ctrl.clear_error && halted_q && (state_q == CMD_RUN);
+  assign take_clear = ctrl.clear_error && halted_q;
   assign abort_next = abort_req_q || ctrl.abort;
 
   always_comb begin
     restart = 1'b0;
     restart_slot = head_q;
-    if (state_q == CMD_FINISH || take_clear || (ctrl.enable && !enable_q && !busy)) begin
+    if (state_q == CMD_FINISH || (take_clear && state_q == CMD_RUN) ||
+        (ctrl.enable && !enable_q && !busy)) begin
       restart = 1'b1;
     end else if (ctrl.head_we) begin
       restart = 1'b1;
@@ -278,6 +279,20 @@ module jm_cmd_control
         stop_id_q <= stop_next_id;
       end
 
+      // A clear acts in every state while halted. During an abort the restart is left to its
+      // finish. The flags of an error latched since the halt are kept, and the assignments
+      // below let an error latched or halting in this cycle override the clear.
+      if (take_clear) begin
+        halted_q    <= 1'b0;
+        err_cause_q <= CAUSE_NONE;
+        err_index_q <= '0;
+        err_addr_q  <= '0;
+        if (!perr_valid_q) begin
+          rec_error_q <= 1'b0;
+          rec_stop_q  <= 1'b0;
+        end
+      end
+
       // record writes
       if (rec_accept) begin
         head_q    <= (head_q + 1'b1) & ring_mask;
@@ -330,15 +345,6 @@ module jm_cmd_control
           err_addr_q               <= is_axi_cause(perr_cause_q) ? perr_addr_q : '0;
           int_set_q[INT_ERROR_BIT] <= 1'b1;
         end
-      end
-
-      if (take_clear) begin
-        halted_q    <= 1'b0;
-        rec_error_q <= 1'b0;
-        rec_stop_q  <= 1'b0;
-        err_cause_q <= CAUSE_NONE;
-        err_index_q <= '0;
-        err_addr_q  <= '0;
       end
     end
   end
