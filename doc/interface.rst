@@ -1080,7 +1080,9 @@ INT_STATUS bit 8 is set. An abort that takes precedence over the drain
 (see Abort) leaves ERR_CAUSE, ERR_INDEX and ERR_ADDR at 0 and does not set
 INT_STATUS bit 8. RING_TAIL writes during the halt are kept. Writing
 CTRL.CLEAR_ERROR clears HALTED and the ERR registers and resumes fetching
-at RING_HEAD.
+at RING_HEAD. The write takes effect at once also during an abort, and
+fetching then resumes at RING_HEAD when the abort ends. A CLEAR_ERROR
+written while HALTED is 0 has no effect.
 
 ERR_ADDR holds the address of the first failing beat for a fetch error,
 the record address for a record error, and the address of the failing
@@ -1108,8 +1110,10 @@ when the abort came during the drain, because the engine halts at its end.
 If an ABORTED record write fails too, the abort ends at that record.
 ERR_CAUSE, ERR_INDEX and ERR_ADDR then take the new record error, RING_HEAD
 stays at the slot of that record, HALTED is set and INT_STATUS bits 8 and 9
-are set. The commands from RING_HEAD on are not retired. A further ABORT
-retires them as above, and CLEAR_ERROR without one runs them.
+are set. This also holds when CLEAR_ERROR was written earlier in the abort
+or in the cycle of the failed response, and the new error stays until the
+next CLEAR_ERROR. The commands from RING_HEAD on are not retired. A further
+ABORT retires them as above, and CLEAR_ERROR without one runs them.
 
 Scratchpad bytes and memory bytes written by a FAILED, CANCELLED or ABORTED
 command are undefined. Everything else is exact.

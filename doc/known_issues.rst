@@ -606,16 +606,6 @@ Limits of the design
      - The AXI4 protocol lets the memory answer only the IDs it was given.
        ``jm_axi_mst_chk`` asserts that every R and B matches an
        outstanding burst of its ID.
-   * - CLEAR_ERROR written while an abort that follows a halt is running
-     - The write is answered OKAY and dropped, because CLEAR_ERROR is taken
-       only in the run state. HALTED stays set after the abort, and a
-       second CLEAR_ERROR is needed.
-     - A probe of the control testbench on cd4ea41 (a decode failure
-       halts the engine, four fences are published, then ABORT and
-       CLEAR_ERROR at 60 cycles of memory latency, STATUS read as 0x2
-       afterwards). No test is kept.
-     - The specification does not exempt such a write, so this is a
-       defect. It was found after the abort repairs and is not mended.
    * - DMA traffic of a failed matmul
      - The DMA learns that a sequencer job failed when the failing
        descriptor's engine reports done, not at the error beat, so bursts

@@ -178,7 +178,7 @@ The retirement queue holds commands in ring order. A record is issued for the ol
 
 No record is issued after a FAILED one, so a FAILED record is always the last in flight. A failed response frees no slot, and from the next cycle the latched record error empties the stage and withholds its head from the master. The dropped requests are taken off the record count. At most three records behind the failed one therefore reach the bus. The records of a cancel or abort sweep are written one at a time.
 
-Records are withheld while ``rec_stop`` is set in the control state. The failed response sets it, and the start of an abort sweep and CLEAR_ERROR clear it. By the time the sweep starts, the drain has taken the response of every record behind the failed one, so the sweep writes its ABORTED records through an empty writer. A failed ABORTED record sets ``rec_stop`` again and ends the sweep at its slot.
+Records are withheld while ``rec_stop`` is set in the control state. The failed response sets it, and the start of an abort sweep and CLEAR_ERROR clear it. A CLEAR_ERROR written after an ABORTED record has failed leaves it set for the halt that follows. By the time the sweep starts, the drain has taken the response of every record behind the failed one, so the sweep writes its ABORTED records through an empty writer. A failed ABORTED record sets ``rec_stop`` again and ends the sweep at its slot.
 
 Errors
 ------
@@ -193,12 +193,14 @@ An abort request is taken one cycle after the ABORT write lands, in any state bu
 
 After a record error the drain ends without a sweep and the block halts. An abort during that drain or while halted sweeps from RING_HEAD to the tail at the abort with ABORTED records, and the finish halts again with the record error kept in the ERR registers.
 
+CLEAR_ERROR is taken in every state while HALTED is set. It clears HALTED, the ERR registers, ``rec_error`` and ``rec_stop`` in the next cycle. In the run state it also restarts the fetch at RING_HEAD. During an abort the finish cycle restarts the fetch instead. A record error that the abort latched before the clear, or latches in its cycle, keeps its flags and halts the block at the finish with its own cause, because its assignments come after those of the clear.
+
 The register slave (``jm_regs``) lets an ABORT write land only when no burst is waiting to be presented on the AXI master. From the cycle after it holds both the address and the data of the write, it asserts ``issue_hold`` in ``jm_regs_cmd_t`` and ``regs_dma_hold`` to the DMA. The hold stops fetch and command issue, so no signal write starts, and stalls both DMA engines at their burst issue. The AXI master sets ``axi_regs_waiting`` while fetch or the DMA presents a request on its ports or a granted request waits in the skid register of either address channel, and ``jm_cmd_write`` sets ``signal_queued`` in ``jm_cmd_regs_t`` while a signal write is in its stage. Records are left out, because they may still be written. In the first cycle with the hold asserted and neither flag set, the write is taken into the registers, and it lands in the next cycle with its response and the abort strobe. Every burst granted before the hold is then on the bus or accepted, and no new one can reach the bus. The hold stays asserted until STATUS.ABORTING has fallen, so nothing is issued between the response and the drain that the abort strobe starts. ``jm_abort_chk``, bound to ``jm_mxu_top``, asserts that from the cycle after the response handshake of an ABORT write until STATUS.ABORTING falls no AR and no AW other than a record's comes up on the master, either with a rising VALID or behind an accepted burst.
 
 Verification
 ------------
 
-``make test-ctrl`` runs ``jm_ctrl_tb`` for both builds and three seeds each. The testbench connects the registers, the command processor, the scoreboard and the AXI master to a memory model, a DMA stand-in and two engine stand-ins, which run at the same time with random delays. The DMA stand-in takes no descriptor while ``regs_dma_hold`` is asserted. It computes the scratchpad ranges of every command it writes from the command fields and checks at every engine handshake that no older, unfinished command has a conflicting range. At every engine handshake it also checks that RING_HEAD has reached the latest fence written before the command. ``jm_cmd_chk`` asserts that a descriptor reaches its engine only while its id is granted and that records are issued in ring order. It also asserts that each descriptor register keeps its valid and payload until the engine takes the descriptor, except while ``cmd_eng_abort`` is asserted and except a descriptor whose id is not older than the stop point, by the same age test as ``jm_cmd``. ``jm_regs_chk`` asserts the AXI4-Lite rules of the register port: no ready and no response in reset or in the first cycle after it, responses held until taken, one read and one write at a time, a write response only after both the address and the data of its write, only OKAY and SLVERR, and no read taken behind a write until the write has landed. A write lands in the first cycle of its response, in which SEMi and RING_HEAD writes reach the command processor, and they show in its status from the cycle after. The checker asserts that every write strobe to the command processor (RING_TAIL, RING_HEAD, SEMi, ABORT and CLEAR_ERROR) comes in that cycle, and that no read is taken in it, whatever register was written.
+``make test-ctrl`` runs ``jm_ctrl_tb`` for both builds and three seeds each. The testbench connects the registers, the command processor, the scoreboard and the AXI master to a memory model, a DMA stand-in and two engine stand-ins, which run at the same time with random delays. The DMA stand-in takes no descriptor while ``regs_dma_hold`` is asserted. It computes the scratchpad ranges of every command it writes from the command fields and checks at every engine handshake that no older, unfinished command has a conflicting range. At every engine handshake it also checks that RING_HEAD has reached the latest fence written before the command. ``jm_cmd_chk`` asserts that a descriptor reaches its engine only while its id is granted and that records are issued in ring order. It asserts that a CLEAR_ERROR while HALTED is set leaves HALTED and the ERR registers at 0 in the next cycle, unless it lands in the finish cycle that halts for a record error latched during the abort. It also asserts that each descriptor register keeps its valid and payload until the engine takes the descriptor, except while ``cmd_eng_abort`` is asserted and except a descriptor whose id is not older than the stop point, by the same age test as ``jm_cmd``. ``jm_regs_chk`` asserts the AXI4-Lite rules of the register port: no ready and no response in reset or in the first cycle after it, responses held until taken, one read and one write at a time, a write response only after both the address and the data of its write, only OKAY and SLVERR, and no read taken behind a write until the write has landed. A write lands in the first cycle of its response, in which SEMi and RING_HEAD writes reach the command processor, and they show in its status from the cycle after. The checker asserts that every write strobe to the command processor (RING_TAIL, RING_HEAD, SEMi, ABORT and CLEAR_ERROR) comes in that cycle, and that no read is taken in it, whatever register was written.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +239,8 @@ Verification
      - An older matmul and an older store wait in their descriptor registers behind a busy sequencer and a busy DMA when a younger command fails decode. Both must reach their engines and retire DONE, and the test fails unless both waited there while the stop point was set.
    * - abort landing
      - A second ABORT is written 0 to 15 cycles after the response to the first. After a decode failure, an ABORT write begins 0 to 19 cycles after the stop point is set, while the response to the FAILED record is held for the first four of them. The test fails unless aborts landed in the drain, in the sweep, in the finish cycle and after the halt. Every wait published before an ABORT must retire ABORTED, and the engine must halt only if HALTED was already set when the ABORT landed.
+   * - clear during an abort
+     - A decode failure (a fence, opcode 0x33 and a fence) or a failed record halts the block, and six fences are published. The CLEAR_ERROR write begins 0, 1, 2 and more cycles after the ABORT response, until it lands after the abort. HALTED and the ERR registers must read 0 after the abort, INT_STATUS must hold bit 9 alone, the six fences must retire ABORTED, and a fence published next must retire DONE without a second CLEAR_ERROR. In a third sweep the fourth ABORTED record fails. RECORD_SLVERR at that slot must stand with HALTED and INT_STATUS bits 8 and 9, and the fences from that slot on must retire DONE after CLEAR_ERROR. The test fails unless the write landed in the drain, the sweep and the finish cycle, and in the cycle of the failed response.
    * - issue rate
      - 200 waits on a satisfied semaphore and then 200 fences, with a memory that takes and answers every request at once, each ring failing above one cycle per issued command on the large build and four on the small build, then the same rings at one cycle of latency, printed only
 
