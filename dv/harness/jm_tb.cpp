@@ -397,6 +397,7 @@ uint32_t Tb::read_reg(uint32_t offset) {
   uint8_t expected = model.reg_defined(offset) ? kOkay : kSlverr;
   check(resp == expected, "read of " + hex(offset) + " answered RRESP " + std::to_string(resp) +
                               ", expected " + std::to_string(expected));
+  if (offset == reg::kStatus && resp == kOkay && !(value & reg::kStatusAborting)) model.end_abort();
   return value;
 }
 

@@ -266,6 +266,8 @@ void Model::reset() {
   enable_ = false;
   halted_ = false;
   blocked_ = false;
+  aborting_ = false;
+  abort_latched_ = false;
   ring_base_ = 0;
   ring_size_ = 1;
   head_ = 0;
@@ -350,13 +352,19 @@ uint8_t Model::reg_write(uint32_t offset, uint32_t value, uint8_t strobe) {
       bool was_enabled = enable_;
       enable_ = value & reg::kCtrlEnable;
       (void)was_enabled;
-      if (value & reg::kCtrlClearError) {
+      // The model writes the records of an abort at the ABORT write, but a CLEAR_ERROR written
+      // while the abort still runs comes before the response of an ABORTED record that fails,
+      // so the error of that record stands.
+      if ((value & reg::kCtrlClearError) && !(aborting_ && abort_latched_)) {
         halted_ = false;
         err_cause_ = 0;
         err_index_ = 0;
         err_addr_known_ = true;
       }
-      if (value & reg::kCtrlAbort) abort();
+      if (value & reg::kCtrlAbort) {
+        abort();
+        aborting_ = true;
+      }
       return kOkay;
     }
     case reg::kRingBaseLo:
@@ -468,12 +476,16 @@ void Model::fail(uint32_t slot, uint16_t tag, uint8_t cause) {
 
 void Model::abort() {
   blocked_ = false;
+  abort_latched_ = false;
   while (head_ != tail_) {
     uint8_t bytes[64];
     mem.read(ring_base_ + 64ull * head_, bytes, 64);
     mark_destination_undefined(bytes);
     track_memory(head_, bytes);
-    if (!write_record(head_, 0, kAborted, 0)) break;
+    if (!write_record(head_, 0, kAborted, 0)) {
+      abort_latched_ = true;
+      break;
+    }
   }
   clear_accesses();
   int_status_ |= reg::kIntAbortDone;

@@ -129,6 +129,10 @@ class Model {
   // retire at most this many more commands in run(), negative for no limit
   void set_retire_limit(int count) { retire_limit_ = count; }
   void abort();
+  // An ABORT written through reg_write stays open until the design shows STATUS.ABORTING 0.
+  // A CLEAR_ERROR written in between keeps an error that an ABORTED record latched.
+  void end_abort() { aborting_ = false; }
+  bool aborting() const { return aborting_; }
   // fail the command at the head with a cause seen on the design, for random error injection
   void fail_head(uint8_t cause);
 
@@ -202,6 +206,8 @@ class Model {
   bool enable_ = false;
   bool halted_ = false;
   bool blocked_ = false;
+  bool aborting_ = false;
+  bool abort_latched_ = false;
   uint64_t ring_base_ = 0;
   uint32_t ring_size_ = 1;
   uint32_t head_ = 0;

@@ -28,9 +28,9 @@ void expect_aborted(Tb& tb, uint32_t first, uint32_t end) {
     expect_record(tb, slot, 0, kAborted, kCauseNone);
 }
 
-void expect_reg(Tb& tb, uint32_t offset, const char* name, uint32_t want) {
+void expect_reg(Tb& tb, uint32_t offset, const std::string& name, uint32_t want) {
   uint32_t got = tb.read_reg(offset);
-  tb.check(got == want, std::string(name) + " is " + hex(got) + ", expected " + hex(want));
+  tb.check(got == want, name + " is " + hex(got) + ", expected " + hex(want));
 }
 
 // AR, or AW other than a record's, whose VALID rose after cycle response
@@ -65,6 +65,164 @@ const Transfer* wait_transfer(Tb& tb, size_t from, Transfer::Kind kind, uint8_t 
     if (tb.cycle - start > 5000) tb.fatal(what + " not seen");
     tb.tick();
   }
+}
+
+enum class HaltBy { kOpcode, kRecord };
+
+struct Halt {
+  uint32_t first;
+  uint32_t failing;
+  uint16_t tag;
+};
+
+// Fence, failing command, fence. The middle one fails decode with opcode 0x33, or is a fence
+// whose record write is answered resp. The record window is taken away once halted.
+Halt halt_engine(Tb& tb, HaltBy by, uint8_t resp, uint16_t tag) {
+  Halt halt{tb.model.head(), (tb.model.head() + 1) % tb.slots, tag};
+  uint64_t record_addr = tb.model.cq_base() + 8ull * halt.failing;
+  if (by == HaltBy::kRecord) tb.add_error(record_addr, record_addr + 8, kIdRecord, resp);
+  Cmd middle = by == HaltBy::kOpcode ? cmd_header(0x33, uint16_t(tag + 1)) : cmd_fence(uint16_t(tag + 1));
+  tb.submit({cmd_fence(tag), middle, cmd_fence(uint16_t(tag + 2))});
+  tb.wait_idle(budget(400));
+  tb.check(tb.model.halted(), "the model did not halt");
+
+  bool record = by == HaltBy::kRecord;
+  uint8_t cause = record ? (resp == kSlverr ? kCauseRecordSlverr : kCauseRecordDecerr) : kCauseOpcode;
+  expect_reg(tb, reg::kStatus, "STATUS at the halt", reg::kStatusHalted);
+  expect_reg(tb, reg::kErrCause, "ERR_CAUSE at the halt", cause);
+  expect_reg(tb, reg::kErrIndex, "ERR_INDEX at the halt", halt.failing);
+  expect_reg(tb, reg::kErrAddrLo, "ERR_ADDR_LO at the halt", record ? uint32_t(record_addr) : 0);
+  expect_record(tb, halt.first, tag, kDone, kCauseNone);
+  if (record) {
+    expect_reg(tb, reg::kRingHead, "RING_HEAD at the halt", halt.failing);
+  } else {
+    expect_record(tb, halt.failing, uint16_t(tag + 1), kFailed, kCauseOpcode);
+    expect_record(tb, (halt.first + 2) % tb.slots, 0, kCancelled, kCauseNone);
+    expect_reg(tb, reg::kRingHead, "RING_HEAD at the halt", (halt.first + 3) % tb.slots);
+  }
+  tb.compare_with_model();
+
+  tb.axi.errors.clear();
+  tb.model.errors.clear();
+  tb.write_reg(reg::kIntStatus, 0x3FF);
+  return halt;
+}
+
+// six fences behind the halt, so that the abort has records to write
+uint32_t publish_fences(Tb& tb, const Halt& halt) {
+  std::vector<Cmd> fences;
+  for (uint16_t i = 3; i < 9; i++) fences.push_back(cmd_fence(uint16_t(halt.tag + i)));
+  tb.submit(fences);
+  return tb.model.tail();
+}
+
+uint16_t slot_tag(Tb& tb, const Halt& halt, uint32_t slot) {
+  return uint16_t(halt.tag + (slot + tb.slots - halt.first) % tb.slots);
+}
+
+// CTRL write with AW and W in the first cycle, mirrored into the model
+uint64_t ctrl_fixed(Tb& tb, uint32_t value, const char* what) {
+  uint8_t resp = tb.axil_write_fixed(reg::kCtrl, value);
+  tb.check(resp == kOkay, std::string(what) + " write answered BRESP " + std::to_string(resp));
+  tb.model.reg_write(reg::kCtrl, value);
+  return tb.cycle - 1;
+}
+
+void expect_first_fetch(Tb& tb, size_t from, uint32_t head, const std::string& what) {
+  const Transfer* fetch = nullptr;
+  for (size_t i = from; i < tb.axi.transfers.size() && !fetch; i++)
+    if (tb.axi.transfers[i].kind == Transfer::kAr && tb.axi.transfers[i].id == kIdFetch) fetch = &tb.axi.transfers[i];
+  uint64_t want = tb.model.ring_base() + 64ull * head;
+  tb.check(fetch && fetch->addr == want, "first fetch " + what + " reads " +
+                                             (fetch ? hex(fetch->addr) : std::string("nothing")) +
+                                             ", expected RING_HEAD at " + hex(want));
+}
+
+// The next fence must run without another CLEAR_ERROR.
+void fence_after_abort(Tb& tb, const Halt& halt) {
+  uint32_t head = tb.model.head();
+  size_t from = tb.axi.transfers.size();
+  tb.submit({cmd_fence(uint16_t(halt.tag + 9))});
+  tb.wait_idle(budget(400));
+  expect_record(tb, head, uint16_t(halt.tag + 9), kDone, kCauseNone);
+  expect_first_fetch(tb, from, head, "after the abort");
+  tb.compare_with_model();
+  tb.write_reg(reg::kIntStatus, 0x3FF);
+}
+
+// Halt, ABORT abort_delay cycles after the RING_TAIL write, CLEAR_ERROR clear_delay cycles
+// after the STATUS read that follows the ABORT. Returns whether the CLEAR_ERROR was answered
+// while the abort still ran.
+bool clear_during_abort_round(Tb& tb, HaltBy by, uint8_t resp, uint32_t abort_delay, uint32_t clear_delay,
+                              uint16_t tag) {
+  tb.axi.transfers.clear();
+  Halt halt = halt_engine(tb, by, resp, tag);
+  uint32_t from = tb.model.head();
+  uint32_t end = publish_fences(tb, halt);
+
+  tb.tick(abort_delay);
+  uint64_t response = ctrl_fixed(tb, reg::kCtrlEnable | reg::kCtrlAbort, "ABORT");
+  uint32_t status = tb.read_reg(reg::kStatus);
+  tb.check(status & reg::kStatusAborting, "STATUS is " + hex(status) + " after the ABORT, expected ABORTING");
+  tb.tick(clear_delay);
+  ctrl_fixed(tb, reg::kCtrlEnable | reg::kCtrlClearError, "CLEAR_ERROR");
+
+  // HALTED and ERR_CAUSE read 0 at once, also while the abort runs
+  status = tb.read_reg(reg::kStatus);
+  bool during = status & reg::kStatusAborting;
+  uint32_t want = during ? reg::kStatusBusy | reg::kStatusAborting : 0;
+  tb.check(status == want, "STATUS is " + hex(status) + " right after CLEAR_ERROR, expected " + hex(want));
+  expect_reg(tb, reg::kErrCause, "ERR_CAUSE right after CLEAR_ERROR", 0);
+
+  tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(1000));
+  tb.wait_axi_quiet(1000);
+  expect_aborted(tb, from, end);
+  expect_reg(tb, reg::kRingHead, "RING_HEAD after the abort", end);
+  expect_reg(tb, reg::kIntStatus, "INT_STATUS after the abort", reg::kIntAbortDone);
+  expect_reg(tb, reg::kErrCause, "ERR_CAUSE after the abort", 0);
+  expect_reg(tb, reg::kErrIndex, "ERR_INDEX after the abort", 0);
+  expect_reg(tb, reg::kErrAddrLo, "ERR_ADDR_LO after the abort", 0);
+  expect_reg(tb, reg::kErrAddrHi, "ERR_ADDR_HI after the abort", 0);
+  status = tb.read_reg(reg::kStatus);
+  tb.check(status == 0, "STATUS is " + hex(status) + " after the abort, expected 0");
+  expect_no_burst_after(tb, response, "abort after the halt");
+
+  // A halt left standing is cleared on the design alone, so that the sweep goes on and each
+  // round reports its own outcome.
+  if (status & reg::kStatusHalted) tb.axil_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlClearError);
+  tb.compare_with_model();
+  fence_after_abort(tb, halt);
+  return during;
+}
+
+void sweep_clear_during_abort(Tb& tb, HaltBy by) {
+  start_engine(tb, 4);
+  steady_memory(tb, 60);
+  tb.axi.log_transfers = true;
+  bool large = tb.cfg.rows == 64;
+  std::vector<uint32_t> abort_delays = large ? std::vector<uint32_t>{0, 7, 20} : std::vector<uint32_t>{0, 3, 7, 12, 20};
+  std::vector<uint32_t> clear_delays =
+      large ? std::vector<uint32_t>{0, 2, 5, 13, 30} : std::vector<uint32_t>{0, 1, 2, 3, 5, 8, 13, 21, 30};
+  int during = 0;
+  int after = 0;
+  int round = 0;
+  for (uint32_t abort_delay : abort_delays) {
+    for (uint32_t clear_delay : clear_delays) {
+      int errors = tb.errors();
+      uint8_t resp = round % 2 ? kDecerr : kSlverr;
+      uint16_t tag = uint16_t(0x1000 + 0x10 * round);
+      (clear_during_abort_round(tb, by, resp, abort_delay, clear_delay, tag) ? during : after)++;
+      if (tb.errors() != errors)
+        tb.note("round " + std::to_string(round) + ": ABORT " + std::to_string(abort_delay) + " cycles after "
+                "RING_TAIL, CLEAR_ERROR " + std::to_string(clear_delay) + " cycles after the STATUS read" +
+                (by == HaltBy::kRecord ? std::string(", record answered ") + (resp == kSlverr ? "SLVERR" : "DECERR")
+                                       : std::string()));
+      round++;
+    }
+  }
+  tb.note(std::to_string(during) + " rounds with CLEAR_ERROR answered while ABORTING was 1, " +
+          std::to_string(after) + " after the abort had ended");
+  tb.check(during > 0, "no CLEAR_ERROR was answered during the abort, so the case was not driven");
 }
 
 }  // namespace
@@ -418,6 +576,92 @@ JM_TEST(err_decode_behind_queues) {
   for (uint32_t i = 6; i < 9; i++) expect_record(tb, (first + i) % tb.slots, 0, kCancelled, kCauseNone);
   clear_error(tb);
   tb.compare_with_model();
+}
+
+// CLEAR_ERROR written while an abort of the halted engine writes its ABORTED records
+JM_TEST(clear_during_abort_after_halt) { sweep_clear_during_abort(tb, HaltBy::kOpcode); }
+
+// the same after a halt on a failed completion record
+JM_TEST(clear_during_abort_after_record_error) { sweep_clear_during_abort(tb, HaltBy::kRecord); }
+
+// CLEAR_ERROR during an abort whose ABORTED record write then fails. The error of that record
+// stands at the end of the abort, and a further CLEAR_ERROR runs the commands from it on.
+JM_TEST(clear_then_aborted_record_fails) {
+  start_engine(tb, 4);
+  steady_memory(tb, 60);
+  tb.axi.log_transfers = true;
+  struct Round {
+    HaltBy by;
+    uint8_t halt_resp;
+    uint32_t offset;
+    uint8_t resp;
+    uint32_t clear_delay;
+  };
+  const Round kRounds[] = {
+      {HaltBy::kOpcode, kOkay, 0, kSlverr, 0},
+      {HaltBy::kOpcode, kOkay, 3, kDecerr, 8},
+      {HaltBy::kRecord, kSlverr, 0, kDecerr, 3},
+      {HaltBy::kRecord, kDecerr, 4, kSlverr, 12},
+  };
+  for (int index = 0; index < 4; index++) {
+    const Round& round = kRounds[index];
+    std::string what = "round " + std::to_string(index);
+    int errors = tb.errors();
+    tb.axi.transfers.clear();
+    Halt halt = halt_engine(tb, round.by, round.halt_resp, uint16_t(0x2000 + 0x10 * index));
+    uint32_t from = tb.model.head();
+    uint32_t end = publish_fences(tb, halt);
+    uint32_t failing = (from + round.offset) % tb.slots;
+    uint64_t record_addr = tb.model.cq_base() + 8ull * failing;
+    tb.add_error(record_addr, record_addr + 8, kIdRecord, round.resp);
+    uint8_t cause = round.resp == kSlverr ? kCauseRecordSlverr : kCauseRecordDecerr;
+
+    size_t aborted = tb.axi.transfers.size();
+    uint64_t response = ctrl_fixed(tb, reg::kCtrlEnable | reg::kCtrlAbort, "ABORT");
+    uint32_t status = tb.read_reg(reg::kStatus);
+    tb.check(status & reg::kStatusAborting, what + ": STATUS is " + hex(status) + " after the ABORT");
+    tb.tick(round.clear_delay);
+    ctrl_fixed(tb, reg::kCtrlEnable | reg::kCtrlClearError, "CLEAR_ERROR");
+    status = tb.read_reg(reg::kStatus);
+    uint64_t status_read = tb.cycle;
+    tb.check(status == (reg::kStatusBusy | reg::kStatusAborting),
+             what + ": STATUS is " + hex(status) + " right after CLEAR_ERROR, expected 0x5");
+
+    tb.wait_status(reg::kStatusBusy | reg::kStatusAborting, 0, budget(1000));
+    tb.wait_axi_quiet(1000);
+    const Transfer* failed = find_transfer(tb, aborted, Transfer::kB, kIdRecord, record_addr);
+    tb.check(failed && failed->resp == round.resp && failed->cycle > status_read,
+             what + ": the failing ABORTED record was not answered after the STATUS read in cycle " +
+                 std::to_string(status_read) + ", so the case was not driven");
+
+    expect_aborted(tb, from, failing);
+    expect_reg(tb, reg::kStatus, what + ": STATUS after the abort", reg::kStatusHalted);
+    expect_reg(tb, reg::kRingHead, what + ": RING_HEAD after the abort", failing);
+    expect_reg(tb, reg::kErrCause, what + ": ERR_CAUSE after the abort", cause);
+    expect_reg(tb, reg::kErrIndex, what + ": ERR_INDEX after the abort", failing);
+    expect_reg(tb, reg::kErrAddrLo, what + ": ERR_ADDR_LO after the abort", uint32_t(record_addr));
+    expect_reg(tb, reg::kErrAddrHi, what + ": ERR_ADDR_HI after the abort", uint32_t(record_addr >> 32));
+    expect_reg(tb, reg::kIntStatus, what + ": INT_STATUS after the abort",
+               reg::kIntErrorHalt | reg::kIntAbortDone);
+    expect_no_burst_after(tb, response, what);
+    tb.compare_with_model();
+
+    // the record answers OKAY again, and the commands from it on run
+    tb.axi.errors.clear();
+    tb.model.errors.clear();
+    size_t cleared = tb.axi.transfers.size();
+    clear_error(tb);
+    tb.wait_idle(budget(600));
+    expect_first_fetch(tb, cleared, failing, "after the second CLEAR_ERROR");
+    for (uint32_t slot = failing; slot != end; slot = (slot + 1) % tb.slots)
+      expect_record(tb, slot, slot_tag(tb, halt, slot), kDone, kCauseNone);
+    tb.compare_with_model();
+    fence_after_abort(tb, halt);
+    if (tb.errors() != errors)
+      tb.note(what + ": ABORTED record of slot " + std::to_string(failing) + " answered " +
+              (round.resp == kSlverr ? "SLVERR" : "DECERR") + ", CLEAR_ERROR " +
+              std::to_string(round.clear_delay) + " cycles after the STATUS read");
+  }
 }
 
 }  // namespace jm
