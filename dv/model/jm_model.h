@@ -132,7 +132,6 @@ class Model {
   // An ABORT written through reg_write stays open until the design shows STATUS.ABORTING 0.
   // A CLEAR_ERROR written in between keeps an error that an ABORTED record latched.
   void end_abort() { aborting_ = false; }
-  bool aborting() const { return aborting_; }
   // fail the command at the head with a cause seen on the design, for random error injection
   void fail_head(uint8_t cause);
 
