@@ -1110,9 +1110,9 @@ when the abort came during the drain, because the engine halts at its end.
 If an ABORTED record write fails too, the abort ends at that record.
 ERR_CAUSE, ERR_INDEX and ERR_ADDR then take the new record error, RING_HEAD
 stays at the slot of that record, HALTED is set and INT_STATUS bits 8 and 9
-are set. This also holds when CLEAR_ERROR was written earlier in the abort
-or in the cycle of the failed response, and the new error stays until the
-next CLEAR_ERROR. The commands from RING_HEAD on are not retired. A further
+are set. This also holds when CLEAR_ERROR was written at any time during
+the abort, before or after the failed response, and the new error stays
+until the next CLEAR_ERROR. The commands from RING_HEAD on are not retired. A further
 ABORT retires them as above, and CLEAR_ERROR without one runs them.
 
 Scratchpad bytes and memory bytes written by a FAILED, CANCELLED or ABORTED
