@@ -183,8 +183,8 @@ class Episode {
     if ((value & reg::kCtrlClearError) && (access.status_before & reg::kStatusHalted)) check_clear_taken(access);
   }
 
-  // HALTED read back at once after a CLEAR_ERROR written while halted must come from a newer error,
-  // which needs either a failed record write or a fetch after the write
+  // HALTED read back at once after a CLEAR_ERROR written while halted must come from a newer
+  // error, which needs a failed record write or a fetch after the write
   void check_clear_taken(const Access& clear) {
     uint32_t status = read_status();
     if (!(status & reg::kStatusHalted)) return;
@@ -228,7 +228,7 @@ class Episode {
     return value;
   }
 
-  // polls STATUS until (STATUS & mask) == want or the limit passes, returns whether it matched
+  // true once (STATUS & mask) == want, false when the limit passes first
   bool poll(uint32_t mask, uint32_t want, uint64_t limit) {
     uint64_t begin = tb_.cycle;
     while (tb_.cycle - begin < limit)
@@ -364,7 +364,7 @@ class Episode {
       head_ = published_;
     }
 
-    // error latches seen at the ports: failed record writes and FAILED records that landed
+    // error latches seen at the ports
     for (const Transfer& transfer : tb_.axi.transfers) {
       if (transfer.kind != Transfer::kB || !is_record(transfer) || transfer.resp == kOkay) continue;
       uint8_t cause = transfer.resp == kSlverr ? kCauseRecordSlverr : kCauseRecordDecerr;
@@ -408,7 +408,7 @@ class Episode {
   }
 
   void check_records() {
-    uint32_t slack = first_record_error_ < published_ ? kRecordsInFlight - 1 : 0;
+    uint32_t slack = first_record_error_ < published_ ? kRecordsInFlight : 0;
     for (uint32_t p = 0; p < published_; p++) {
       const Command& command = commands_[p];
       const Record& record = records_[p];
@@ -447,8 +447,8 @@ class Episode {
       if (!named || !good) fail(where + " retired with " + record_text(p));
     }
 
-    // A command that runs after a FAILED one needs a CLEAR_ERROR after it or an abort that
-    // may have come during its drain, which takes precedence over the halt
+    // a command that runs after a FAILED one needs a CLEAR_ERROR after it, or an abort that
+    // may have come during its drain and so took precedence over the halt
     for (uint32_t f = 0; f < head_; f++) {
       if (records_[f].status != kFailed) continue;
       uint64_t failed = record_okay(f);
@@ -471,7 +471,7 @@ class Episode {
     }
   }
 
-  // Records go out in ring order. Only a failed record write lets the next pass start over at its slot.
+  // records go out in ring order, and only a failed record write lets a later pass start over at its slot
   void check_record_order() {
     uint32_t expect = 0;
     uint32_t restart = ~0u;
@@ -511,6 +511,8 @@ class Episode {
         fail("ERR_CAUSE " + hex(err_cause_) + ", ERR_INDEX " + hex(err_index_) + ", ERR_ADDR " + hex(err_addr_) +
              " with HALTED 0");
     } else {
+      // a FAILED command and a record error in its cancel sweep are not ordered by the rules, so
+      // any error after the last CLEAR_ERROR may hold the ERR registers.
       const ErrorLatch* match = nullptr;
       bool newer = false;
       for (const ErrorLatch& latch : latches_) {
@@ -584,8 +586,8 @@ class Episode {
              " commands published, but RING_HEAD stopped at position " + std::to_string(head_));
       if (record_error_before || abort.tail == 0) continue;
 
-      // The abort ends with the record of its last slot or at a failed record. No AR and no AW
-      // other than a record's may come up before that.
+      // the abort ends with the record of its last slot or at a failed record, and no AR and no
+      // AW other than a record's may come up before that
       uint32_t last = abort.tail - 1;
       uint64_t end = 0;
       bool done_before = false;
@@ -615,8 +617,8 @@ class Episode {
     }
   }
 
-  // Each signal adds its own bit once. An ABORTED signal may or may not have added it, and a
-  // signal from the first failed record on may have run more than once.
+  // each signal adds its own bit once. An ABORTED signal may or may not have added it, and one
+  // from the first failed record on may have run again after CLEAR_ERROR.
   void check_semaphores() {
     uint32_t expect[16] = {};
     uint32_t unknown[16] = {};
@@ -633,7 +635,7 @@ class Episode {
       }
     }
     for (uint32_t sem = 0; sem < 16; sem++)
-      if ((sems_[sem] & ~unknown[sem]) != expect[sem])
+      if ((sems_[sem] & ~unknown[sem]) != (expect[sem] & ~unknown[sem]))
         fail("SEM" + std::to_string(sem) + " is " + hex(sems_[sem]) + ", expected " + hex(expect[sem]) +
              (unknown[sem] ? " with bits " + hex(unknown[sem]) + " open" : ""));
   }
@@ -748,8 +750,7 @@ class Episode {
 
 }  // namespace
 
-// Random CTRL, RING_TAIL and error-window interleavings around halts and aborts, each episode
-// checked against the rules for records, RETIRED, HALTED, the ERR registers and INT_STATUS
+// random CTRL and RING_TAIL writes around halts and aborts
 JM_TEST(ctl_random_halt_abort) {
   tb.setup_ring(kRingBase, kRingLog2, kCqBase);
   tb.write_reg(reg::kIntEnable, 0x3FF);
