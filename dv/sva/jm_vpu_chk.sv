@@ -40,10 +40,8 @@ module jm_vpu_chk
       seq_vpu_drain
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_abort)
-      cmd_vpu_pp_valid && !cmd_vpu_pp_ready |=> cmd_vpu_pp_valid && $stable(
-      cmd_vpu_pp
-  ));
+  // The post-process descriptor is checked in jm_cmd_chk, because a known failure withdraws a
+  // younger descriptor and only the command processor's checker sees the stop point.
 
   assert property (@(posedge clk) disable iff (!rst_n)
       vpu_spad_wr_valid && !spad_vpu_wr_ready |=> vpu_spad_wr_valid && $stable(
