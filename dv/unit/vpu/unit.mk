@@ -64,10 +64,28 @@ $(BUILD_DIR)/unit-vpu-pp-large/Vtb_vpu $(BUILD_DIR)/unit-vpu-pp-small/Vtb_vpu: \
 	  -GBUILD=$(build_value_$*) -CFLAGS -I$(abspath dv/model) -Mdir $(@D) -o Vtb_vpu $(VPU_PP_SOURCES) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
+# post-process rates against the real scratchpad, one seed per build
+VPU_SPAD_SOURCES := rtl/jm_pkg.sv rtl/common/jm_fifo.sv -f rtl/acc/acc.f -f rtl/sfu/sfu.f -f rtl/vpu/vpu.f \
+	-f rtl/spad/spad.f -f dv/models/models.f dv/sva/jm_fifo_chk.sv dv/sva/jm_fifo_bind.sv \
+	dv/sva/jm_vpu_chk.sv dv/sva/jm_vpu_out_chk.sv dv/sva/jm_vpu_src_chk.sv dv/sva/jm_vpu_bind.sv \
+	-f dv/sva/spad.f $(VPU_UNIT_DIR)/tb_vpu_spad.sv $(VPU_UNIT_DIR)/jm_vpu_pp_ref.cpp \
+	$(filter-out %_selftest.cpp,$(wildcard dv/model/*.cpp))
+VPU_SPAD_DEPS := $(VPU_PP_DEPS) $(wildcard rtl/spad/* dv/sva/jm_spad*) $(VPU_UNIT_DIR)/tb_vpu_spad.sv
+COVERAGE_FILES += $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-spad-$(build)/seed1.dat)
+
+$(BUILD_DIR)/unit-vpu-spad-large/Vtb_vpu_spad $(BUILD_DIR)/unit-vpu-spad-small/Vtb_vpu_spad: \
+		$(BUILD_DIR)/unit-vpu-spad-%/Vtb_vpu_spad: $(VPU_SPAD_DEPS)
+	@mkdir -p $(@D)
+	@echo "test-vpu post-process with the scratchpad $*: build"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VPU_PP_OPT_FLAGS) --binary --timing -Wno-fatal \
+	  --top-module tb_vpu_spad -GBUILD=$(build_value_$*) -CFLAGS -I$(abspath dv/model) -Mdir $(@D) \
+	  -o Vtb_vpu_spad $(VPU_SPAD_SOURCES) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
 .PHONY: test-vpu build-vpu
 VPU_BINARIES := $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt \
 	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce) \
-	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu)
+	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu) \
+	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-spad-$(build)/Vtb_vpu_spad)
 
 build-vpu: $(VPU_BINARIES)
 
@@ -97,4 +115,10 @@ test-vpu: $(VPU_BINARIES)
 	    grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.log | head -n 30; \
 	    $(call unit_fail_fast,status); \
 	  done;) \
+	$(foreach build,$(BUILDS), \
+	  $(BUILD_DIR)/unit-vpu-spad-$(build)/Vtb_vpu_spad +seed=1 $(call unit_random_start,1) \
+	    +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-spad-$(build)/seed1.dat \
+	    > $(BUILD_DIR)/unit-vpu-spad-$(build)/seed1.log 2>&1 || status=1; \
+	  grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-spad-$(build)/seed1.log | head -n 30; \
+	  $(call unit_fail_fast,status);) \
 	exit $$status
