@@ -558,6 +558,7 @@ package jm_pkg;
     localparam int unsigned BANKS = jm_spad_banks(BUILD);
     localparam int unsigned BANK_W = $clog2(BANKS);
     localparam int unsigned BANK_LINES = SPAD_BYTES / (LINE_BYTES * BANKS);
+    localparam int unsigned HASH_FIELDS = (LINE_ADDR_W + BANK_W - 1) / BANK_W;
     localparam int unsigned AXI_DATA_W = jm_axi_data_bits(BUILD);
     localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
     localparam int unsigned AXI_SIZE = $clog2(AXI_STRB_W);
@@ -567,6 +568,18 @@ package jm_pkg;
     localparam int unsigned ROW_IDX_W = $clog2(ROWS);
     localparam int unsigned COL_IDX_W = $clog2(COLS);
     localparam int unsigned ARRAY_LAT = ROWS / 2 + 1;
+
+    // scratchpad bank of a line, xor of the BANK_W-bit fields of the line address
+    static function automatic logic [BANK_W-1:0] spad_bank_of(input logic [LINE_ADDR_W-1:0] line);
+      logic [HASH_FIELDS*BANK_W-1:0] padded;
+      logic [BANK_W-1:0] hash;
+      padded = (HASH_FIELDS * BANK_W)'(line);
+      hash   = '0;
+      for (int field = 0; field < HASH_FIELDS; field++) begin
+        hash ^= padded[field*BANK_W+:BANK_W];
+      end
+      return hash;
+    endfunction
 
     // scratchpad line request, line address and byte mask
     typedef struct packed {

@@ -31,14 +31,26 @@ bind jm_vpu jm_vpu_chk #(
     .row_last_beat      (row_last_beat)
 );
 
-bind jm_vpu_out jm_vpu_out_chk u_vpu_out_chk (
+bind jm_vpu_out jm_vpu_out_chk #(
+    .LINE_ADDR_W(LINE_ADDR_W)
+) u_vpu_out_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .abort        (abort),
     .beat_push    (beat_push),
     .beat_in_ready(beat_in_ready),
     .red_flush    (red_flush),
-    .red_in_ready (red_in_ready)
+    .red_in_ready (red_in_ready),
+    .wr_valid     (wr_valid),
+    .wr_ready     (wr_ready),
+    .wr_req_line  (wr_req_line),
+    .wr_meet      (wr_meet),
+    .wr_defer     (wr_defer),
+    .wr_show_b    (wr_show_b),
+    .stage_a_line (stage_a_q.line),
+    .stage_b_pp   (stage_b_q.pp),
+    .stage_b_red  (stage_b_q.red),
+    .stage_b_last (stage_b_q.last)
 );
 
 bind jm_vpu_src jm_vpu_src_chk #(

@@ -22,7 +22,6 @@ module jm_spad
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
   localparam int unsigned LINE_ADDR_W = $clog2(jm_spad_bytes(BUILD)) - $clog2(LINE_BYTES);
   localparam int unsigned INDEX_W = LINE_ADDR_W - BANK_W;
-  localparam int unsigned HASH_FIELDS = (LINE_ADDR_W + BANK_W - 1) / BANK_W;
   localparam logic [PORTS-1:0] WRITE_PORTS = (PORTS'(1) << SPAD_DMA_WR) | (PORTS'(1) << SPAD_PP_WR);
 
   // request side
@@ -51,21 +50,9 @@ module jm_spad
   // response side
   logic [BANKS-1:0][LINE_BITS-1:0] bank_xbar_data_s3;
 
-  // bank hash, xor of the BANK_W-bit fields of the line address
-  function automatic logic [BANK_W-1:0] bank_hash(input logic [LINE_ADDR_W-1:0] line);
-    logic [HASH_FIELDS*BANK_W-1:0] padded;
-    logic [BANK_W-1:0] hash;
-    padded = (HASH_FIELDS * BANK_W)'(line);
-    hash   = '0;
-    for (int field = 0; field < HASH_FIELDS; field++) begin
-      hash ^= padded[field*BANK_W+:BANK_W];
-    end
-    return hash;
-  endfunction
-
   // bank decode
   for (genvar port = 0; port < PORTS; port++) begin : g_decode
-    assign port_bank_s0[port] = bank_hash(unit_spad_req[port].line);
+    assign port_bank_s0[port] = jm_cfg#(BUILD)::spad_bank_of(unit_spad_req[port].line);
     assign port_index_s0[port] = unit_spad_req[port].line[LINE_ADDR_W-1:BANK_W];
     assign port_partial_s0[port] = WRITE_PORTS[port] && !(&unit_spad_req[port].mask);
   end

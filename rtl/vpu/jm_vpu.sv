@@ -191,6 +191,7 @@ module jm_vpu
 
   // scratchpad reads
   logic rd_busy;
+  logic [jm_cfg#(BUILD)::BANK_W-1:0] rd_bank;
 
   jm_vpu_rd #(
       .BUILD(BUILD)
@@ -210,6 +211,7 @@ module jm_vpu
       .spad_vpu_rd_ready  (spad_vpu_rd_ready),
       .vpu_spad_rd        (vpu_spad_rd),
       .spad_vpu_data_valid(spad_vpu_data_valid),
+      .rd_bank            (rd_bank),
       .busy               (rd_busy)
   );
 
@@ -229,6 +231,7 @@ module jm_vpu
   /* verilator lint_on UNUSEDSIGNAL */
   logic pp_busy;
   logic pp_reduce;
+  jm_pp_in_fmt_e pp_in_fmt;
   jm_job_t pp_job;
 
   jm_vpu_issue #(
@@ -269,6 +272,7 @@ module jm_vpu
       .row_last_beat        (row_last_beat),
       .pp_busy              (pp_busy),
       .pp_reduce            (pp_reduce),
+      .pp_in_fmt            (pp_in_fmt),
       .pp_job               (pp_job)
   );
 
@@ -368,8 +372,14 @@ module jm_vpu
   // output side
   logic out_busy;
   logic [BEAT_COUNT_W-1:0] beat_fifo_count;
+  logic wr_may_defer;
+
+  // Only a source line per beat leaves the read without slack. Otherwise the read keeps
+  // yielding its bank to the write, which costs it nothing.
+  assign wr_may_defer = (LANES * 4 == LINE_BYTES) && (pp_in_fmt != PP_IN_BF16);
 
   jm_vpu_out #(
+      .BUILD      (BUILD),
       .LANES      (LANES),
       .LINE_BYTES (LINE_BYTES),
       .LINE_ADDR_W(LINE_ADDR_W),
@@ -397,6 +407,9 @@ module jm_vpu
       .red_value      (red_value),
       .pp_busy        (pp_busy),
       .pp_reduce      (pp_reduce),
+      .rd_valid       (vpu_spad_rd_valid),
+      .rd_bank        (rd_bank),
+      .wr_may_defer   (wr_may_defer),
       .wr_valid       (vpu_spad_wr_valid),
       .wr_ready       (spad_vpu_wr_ready),
       .wr_req_write   (vpu_spad_wr.write),

@@ -42,14 +42,15 @@ module jm_vpu_issue
     output jm_vpu_cfg#(BUILD)::ctrl_t     ctrl_s0,
     output jm_vpu_cfg#(BUILD)::operands_t operands_s0,
 
-    output logic           job_active,
-    output logic           job_pp,
-    output logic    [16:0] job_row,
-    output logic    [16:0] job_rows,
-    output logic           row_last_beat,
-    output logic           pp_busy,
-    output logic           pp_reduce,
-    output jm_job_t        pp_job
+    output logic                 job_active,
+    output logic                 job_pp,
+    output logic          [16:0] job_row,
+    output logic          [16:0] job_rows,
+    output logic                 row_last_beat,
+    output logic                 pp_busy,
+    output logic                 pp_reduce,
+    output jm_pp_in_fmt_e        pp_in_fmt,
+    output jm_job_t              pp_job
 );
 
   typedef jm_vpu_cfg#(BUILD) vcfg;
@@ -115,6 +116,7 @@ module jm_vpu_issue
   assign pp_start = !job_active_q && !drain_valid && cmd_vpu_pp_valid && !pp_busy_q && !abort;
   assign pp_busy = pp_busy_q;
   assign pp_job = pp_q.job;
+  assign pp_in_fmt = pp_q.in_fmt;
 
   always_ff @(posedge clk) begin
     if (pp_start) begin

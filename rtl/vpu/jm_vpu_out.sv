@@ -1,6 +1,7 @@
 module jm_vpu_out
   import jm_pkg::*;
 #(
+    parameter jm_build_e BUILD = JM_BUILD_LARGE,
     parameter int unsigned LANES = 16,
     parameter int unsigned LINE_BYTES = 64,
     parameter int unsigned LINE_ADDR_W = 14,
@@ -33,6 +34,10 @@ module jm_vpu_out
     input logic pp_busy,
     input logic pp_reduce,
 
+    input logic                              rd_valid,
+    input logic [jm_cfg#(BUILD)::BANK_W-1:0] rd_bank,
+    input logic                              wr_may_defer,
+
     output logic                    wr_valid,
     input  logic                    wr_ready,
     output logic                    wr_req_write,
@@ -53,6 +58,8 @@ module jm_vpu_out
   localparam int unsigned CODES_W = LANES * 32;
   localparam int unsigned BEAT_W = CODES_W + 64;
   localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned BANK_W = jm_cfg#(BUILD)::BANK_W;
+  localparam int unsigned DEFER_LIMIT = 6;
 
   typedef struct packed {
     logic [LANES-1:0] lane_valid;
@@ -268,10 +275,6 @@ module jm_vpu_out
   out_entry_t write_entry;
   logic write_valid;
   logic write_take;
-  logic wr_free;
-  logic wr_hold_valid_q;
-  out_entry_t wr_hold_q;
-  logic write_done;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -294,30 +297,109 @@ module jm_vpu_out
 
   assign write_entry = red_head_valid ? red_head : out_head;
   assign write_valid = red_head_valid || out_valid;
-  assign wr_free = !wr_hold_valid_q || !wr_hold_q.write || wr_ready;
-  assign write_take = write_valid && wr_free && !abort;
   assign red_pop = red_head_valid && write_take;
   assign out_pop = !red_head_valid && out_valid && write_take;
 
-  // a write once shown is held until taken, also through an abort
+  // write stage, the older line in slot a and the line after it in slot b
+  out_entry_t stage_a_q;
+  out_entry_t stage_b_q;
+  logic stage_a_valid_q;
+  logic stage_b_valid_q;
+  logic [BANK_W-1:0] stage_a_bank_q;
+  logic [BANK_W-1:0] stage_b_bank_q;
+  logic stage_a_fresh_q;
+  logic stage_b_shown_q;
+  logic wr_slack_q;
+  logic stage_a_write;
+  logic wr_meet;
+  logic wr_swap_ok;
+  logic wr_show_b;
+  logic wr_defer;
+  logic stage_a_leave;
+  logic stage_b_leave;
+  logic stage_a_stays;
+  logic stage_b_stays;
+  logic done_red;
+  logic done_pp;
+  logic done_last;
+  logic done_row_last;
+  logic write_done;
+
+  // A post-process line that meets the read on its bank in its first cycle in slot a lets
+  // the line in slot b go first, or is shown one cycle late when slot b cannot go. Both
+  // keep the read going at one line per cycle. A late line leaves one more line in the
+  // stage, so later meetings can swap at no cost. A line is passed over at most once, and
+  // the last line of a command and reduction lines are never moved ahead.
+  assign stage_a_write = stage_a_valid_q && stage_a_q.write;
+  assign wr_meet = stage_a_write && stage_a_fresh_q && !stage_b_shown_q && stage_a_q.pp &&
+      !stage_a_q.red && wr_may_defer && !abort && rd_valid && (rd_bank == stage_a_bank_q);
+  assign wr_swap_ok = stage_b_valid_q && stage_b_q.write && stage_b_q.pp && !stage_b_q.red &&
+      !stage_b_q.last && (rd_bank != stage_b_bank_q);
+  assign wr_show_b = stage_b_shown_q || (wr_meet && wr_swap_ok);
+  assign wr_defer = wr_meet && !wr_swap_ok && wr_slack_q;
+
+  assign wr_valid = wr_show_b || (stage_a_write && !wr_defer);
+  assign wr_req_write = 1'b1;
+  assign wr_req_line = wr_show_b ? stage_b_q.line : stage_a_q.line;
+  assign wr_req_mask = wr_show_b ? stage_b_q.mask : stage_a_q.mask;
+  assign wr_req_data = wr_show_b ? stage_b_q.data : stage_a_q.data;
+
+  // A line without bytes leaves without a write. An abort drops the lines that were never
+  // shown, as it does the queues, and keeps a shown line until it is taken.
+  assign stage_a_leave = stage_a_valid_q && !wr_show_b && (!stage_a_q.write || wr_ready) &&
+      !wr_defer;
+  assign stage_b_leave = wr_show_b && wr_ready;
+  assign stage_a_stays = stage_a_valid_q && !stage_a_leave && !(abort && stage_b_shown_q);
+  assign stage_b_stays = stage_b_valid_q && !stage_b_leave && !(abort && !wr_show_b);
+  assign write_take = write_valid && !abort && !(stage_a_stays && stage_b_stays);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_hold_valid_q <= 1'b0;
-      wr_hold_q <= '0;
-    end else if (wr_free) begin
-      wr_hold_valid_q <= write_take;
-      if (write_take) begin
-        wr_hold_q <= write_entry;
-      end
+      stage_a_valid_q <= 1'b0;
+      stage_b_valid_q <= 1'b0;
+      stage_a_fresh_q <= 1'b0;
+      stage_b_shown_q <= 1'b0;
+    end else begin
+      stage_a_valid_q <= stage_a_stays || stage_b_stays || write_take;
+      stage_b_valid_q <= (stage_a_stays && stage_b_stays) || (stage_a_stays && write_take) ||
+          (stage_b_stays && write_take);
+      stage_a_fresh_q <= !stage_a_stays && (stage_b_stays ? !wr_show_b : write_take);
+      stage_b_shown_q <= stage_a_stays && stage_b_stays && wr_show_b;
     end
   end
 
-  assign write_done = wr_hold_valid_q && wr_free;
-  assign wr_valid = wr_hold_valid_q && wr_hold_q.write;
-  assign wr_req_write = 1'b1;
-  assign wr_req_line = wr_hold_q.line;
-  assign wr_req_mask = wr_hold_q.mask;
-  assign wr_req_data = wr_hold_q.data;
+  always_ff @(posedge clk) begin
+    if (!stage_a_stays) begin
+      if (stage_b_stays) begin
+        stage_a_q <= stage_b_q;
+        stage_a_bank_q <= stage_b_bank_q;
+      end else if (write_take) begin
+        stage_a_q <= write_entry;
+        stage_a_bank_q <= jm_cfg#(BUILD)::spad_bank_of(write_entry.line);
+      end
+    end
+    if (!(stage_a_stays && stage_b_stays) && write_take) begin
+      stage_b_q <= write_entry;
+      stage_b_bank_q <= jm_cfg#(BUILD)::spad_bank_of(write_entry.line);
+    end
+  end
+
+  // The slack flag is registered to keep the adder of the queue fill out of the path to the
+  // scratchpad arbiter. A late line holds one more beat in the queue, so lines are shown late
+  // only while the queue is well below its credit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_slack_q <= 1'b0;
+    end else begin
+      wr_slack_q <= (32'(beat_count) < DEFER_LIMIT);
+    end
+  end
+
+  assign write_done = stage_a_leave || stage_b_leave;
+  assign done_red = wr_show_b ? stage_b_q.red : stage_a_q.red;
+  assign done_pp = wr_show_b ? stage_b_q.pp : stage_a_q.pp;
+  assign done_last = wr_show_b ? stage_b_q.last : stage_a_q.last;
+  assign done_row_last = wr_show_b ? stage_b_q.row_last : stage_a_q.row_last;
 
   // completion
   logic pp_dst_done_q;
@@ -340,11 +422,11 @@ module jm_vpu_out
       pp_dst_done_q <= 1'b0;
       pp_red_done_q <= 1'b0;
     end else begin
-      drain_done <= write_done && !wr_hold_q.red && !wr_hold_q.pp && wr_hold_q.last;
-      drain_row_done <= write_done && !wr_hold_q.red && !wr_hold_q.pp && wr_hold_q.row_last;
+      drain_done <= write_done && !done_red && !done_pp && done_last;
+      drain_row_done <= write_done && !done_red && !done_pp && done_row_last;
       pp_done_valid <= pp_done && !pp_done_valid;
-      if (write_done && wr_hold_q.pp && wr_hold_q.last) begin
-        if (wr_hold_q.red) begin
+      if (write_done && done_pp && done_last) begin
+        if (done_red) begin
           pp_red_done_q <= 1'b1;
         end else begin
           pp_dst_done_q <= 1'b1;
@@ -358,6 +440,7 @@ module jm_vpu_out
   end
 
   assign busy = beat_valid || beat_head_valid || (line_mask_q != '0) || out_valid ||
-      red_head_valid || wr_hold_valid_q || drain_done || drain_row_done || pp_done_valid || (red_mask_q != '0);
+      red_head_valid || stage_a_valid_q || stage_b_valid_q || drain_done || drain_row_done ||
+      pp_done_valid || (red_mask_q != '0);
 
 endmodule

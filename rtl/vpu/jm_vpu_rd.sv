@@ -22,15 +22,20 @@ module jm_vpu_rd
     output jm_cfg#(BUILD)::spad_req_t vpu_spad_rd,
     input  logic                      spad_vpu_data_valid,
 
+    output logic [jm_cfg#(BUILD)::BANK_W-1:0] rd_bank,
+
     output logic busy
 );
 
   localparam int unsigned SPAD_LAT = SPAD_RD_LAT;
   localparam int unsigned LINE_ADDR_W = jm_cfg#(BUILD)::LINE_ADDR_W;
+  localparam int unsigned BANK_W = jm_cfg#(BUILD)::BANK_W;
 
   logic hold_valid_q;
   logic hold_vec_q;
   logic [LINE_ADDR_W-1:0] hold_line_q;
+  logic [BANK_W-1:0] hold_bank_q;
+  logic [LINE_ADDR_W-1:0] next_line;
   logic free;
   logic accept;
   logic [SPAD_LAT-1:0] owner_q;
@@ -41,6 +46,7 @@ module jm_vpu_rd
   assign vec_rd_ready = free;
   assign src_rd_ready = free && !vec_rd_valid;
   assign accept = hold_valid_q && spad_vpu_rd_ready;
+  assign next_line = vec_rd_valid ? vec_rd_line : src_rd_line;
 
   // a request once shown is held until taken, also through an abort
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,18 +54,21 @@ module jm_vpu_rd
       hold_valid_q <= 1'b0;
       hold_vec_q   <= 1'b0;
       hold_line_q  <= '0;
+      hold_bank_q  <= '0;
     end else if (free) begin
       hold_valid_q <= vec_rd_valid || src_rd_valid;
       hold_vec_q   <= vec_rd_valid;
-      hold_line_q  <= vec_rd_valid ? vec_rd_line : src_rd_line;
+      hold_line_q  <= next_line;
+      hold_bank_q  <= jm_cfg#(BUILD)::spad_bank_of(next_line);
     end
   end
 
   assign vpu_spad_rd_valid = hold_valid_q;
   assign vpu_spad_rd.write = 1'b0;
-  assign vpu_spad_rd.line  = hold_line_q;
-  assign vpu_spad_rd.mask  = '0;
-  assign vpu_spad_rd.data  = '0;
+  assign vpu_spad_rd.line = hold_line_q;
+  assign vpu_spad_rd.mask = '0;
+  assign vpu_spad_rd.data = '0;
+  assign rd_bank = hold_bank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

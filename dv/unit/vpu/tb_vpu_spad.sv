@@ -143,6 +143,9 @@ module tb_vpu_spad
   longint unsigned done_cycle = 0;
   int unsigned rd_refused = 0;
   int unsigned wr_refused = 0;
+  int unsigned wr_deferred = 0;
+  int unsigned wr_swapped = 0;
+  int unsigned beat_fill_max = 0;
   spad_rsp_t read_lines[$];
   int unsigned errors = 0;
 
@@ -153,12 +156,15 @@ module tb_vpu_spad
     if (rsp_valid[SPAD_DMA_RD]) read_lines.push_back(rsp[SPAD_DMA_RD]);
     if (pp_rd_valid && !req_ready[SPAD_PP_RD]) rd_refused <= rd_refused + 1;
     if (pp_wr_valid && !req_ready[SPAD_PP_WR]) wr_refused <= wr_refused + 1;
+    if (u_vpu.u_out.wr_defer) wr_deferred <= wr_deferred + 1;
+    if (u_vpu.u_out.wr_meet && u_vpu.u_out.wr_show_b) wr_swapped <= wr_swapped + 1;
+    if (32'(u_vpu.beat_fifo_count) > beat_fill_max) beat_fill_max <= 32'(u_vpu.beat_fifo_count);
     if (cmd_vpu_pp_valid && cmd_vpu_pp_ready) begin
       pp_taken <= pp_taken + 1;
       start_cycle <= cycle;
     end
     if (vpu_cmd_done_valid) begin
-      pp_done   <= pp_done + 1;
+      pp_done <= pp_done + 1;
       done_cycle <= cycle;
     end
   end
@@ -174,9 +180,9 @@ module tb_vpu_spad
     @(negedge clk);
     dma_wr_valid = 1'b1;
     dma_wr.write = 1'b1;
-    dma_wr.line = cfg::LINE_ADDR_W'(line);
-    dma_wr.mask = '1;
-    dma_wr.data = data;
+    dma_wr.line  = cfg::LINE_ADDR_W'(line);
+    dma_wr.mask  = '1;
+    dma_wr.data  = data;
     wait (dma_writes != mark);
     @(negedge clk);
     dma_wr_valid = 1'b0;
@@ -186,14 +192,14 @@ module tb_vpu_spad
     int unsigned mark;
     int unsigned queued;
 
-    mark = dma_reads;
+    mark   = dma_reads;
     queued = read_lines.size();
     @(negedge clk);
     dma_rd_valid = 1'b1;
     dma_rd.write = 1'b0;
-    dma_rd.line = cfg::LINE_ADDR_W'(line);
-    dma_rd.mask = '0;
-    dma_rd.data = '0;
+    dma_rd.line  = cfg::LINE_ADDR_W'(line);
+    dma_rd.mask  = '0;
+    dma_rd.data  = '0;
     wait (dma_reads != mark);
     @(negedge clk);
     dma_rd_valid = 1'b0;
@@ -272,8 +278,8 @@ module tb_vpu_spad
 
     status = model_post(desc);
     if (status != 0) begin
-      $display("ERROR tb_vpu_spad %s: the model did not complete the command (status 0x%0x)",
-               name, status);
+      $display("ERROR tb_vpu_spad %s: the model did not complete the command (status 0x%0x)", name,
+               status);
       $fatal(1);
     end
     taken = pp_taken;
@@ -303,7 +309,7 @@ module tb_vpu_spad
     jm_pp_desc_t desc;
     string name;
     int unsigned cycles[2];
-    int unsigned refused[2][2];
+    int unsigned refused[2][4];
     int unsigned per_row_milli;
 
     desc = '0;
@@ -320,18 +326,23 @@ module tb_vpu_spad
       desc.rows = 17'(size == 0 ? SHORT_ROWS : LONG_ROWS);
       refused[size][0] = rd_refused;
       refused[size][1] = wr_refused;
+      refused[size][2] = wr_deferred;
+      refused[size][3] = wr_swapped;
+      beat_fill_max = 0;
       run_post(desc, $sformatf("%s, %0d rows", name, desc.rows), cycles[size]);
       refused[size][0] = rd_refused - refused[size][0];
       refused[size][1] = wr_refused - refused[size][1];
+      refused[size][2] = wr_deferred - refused[size][2];
+      refused[size][3] = wr_swapped - refused[size][3];
     end
 
     per_row_milli = (cycles[1] > cycles[0]) ?
         (cycles[1] - cycles[0]) * 1000 / (LONG_ROWS - SHORT_ROWS) : 0;
     $display(
-        "tb_vpu_spad rate %s: %0d and %0d cycles for %0d and %0d rows, %0d.%03d cycles per row of %0d beats, reads refused %0d and %0d, writes refused %0d and %0d",
+        "tb_vpu_spad rate %s: %0d and %0d cycles for %0d and %0d rows, %0d.%03d cycles per row of %0d beats, reads refused %0d and %0d, writes refused %0d and %0d, writes deferred %0d and %0d, swapped %0d and %0d, beat queue up to %0d",
         name, cycles[0], cycles[1], SHORT_ROWS, LONG_ROWS, per_row_milli / 1000,
         per_row_milli % 1000, ROW_BEATS, refused[0][0], refused[1][0], refused[0][1],
-        refused[1][1]);
+        refused[1][1], refused[0][2], refused[1][2], refused[0][3], refused[1][3], beat_fill_max);
     if (per_row_milli == 0 || per_row_milli > LIMIT_MILLI) begin
       $display("ERROR tb_vpu_spad rate %s: above %0d.%03d cycles per row", name,
                LIMIT_MILLI / 1000, LIMIT_MILLI % 1000);
@@ -369,8 +380,7 @@ module tb_vpu_spad
     end
 
     if (errors == 0) begin
-      $display("tb_vpu_spad %0d placements of %0d formats, PASSED", $size(offsets), $size(formats)
-               );
+      $display("tb_vpu_spad %0d placements of %0d formats, PASSED", $size(offsets), $size(formats));
     end else begin
       $display("ERROR tb_vpu_spad %0d checks failed", errors);
       $fatal(1);
