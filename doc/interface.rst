@@ -1011,6 +1011,15 @@ values takes ceil(n/L) beats whether it holds FP32, INT32 or BF16 values.
 On the small build, for example, an FP32 row of 5 values is two beats and
 a BF16 row of 16 values four.
 
+A post-process reads its source and writes its destination through ports
+of its own, and the two can meet on a scratchpad bank. On the large build
+a post-process with 4-byte input values then shows one destination line a
+cycle late or lets the next destination line go first. With packed
+destination rows, whose dst_stride equals the row length in bytes and is a
+multiple of 64, this costs at most a few cycles once per command at any
+placement. Where destination rows leave gaps between them, a meeting at the
+end of a row can still cost a cycle.
+
 The memory latency L of the DMA row is counted from the AR handshake to
 the first R beat and from the last W beat to the B response. At most 64
 read and 32 write bursts are outstanding, and a burst of b beats keeps its

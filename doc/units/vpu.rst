@@ -34,7 +34,7 @@ Blocks
    * - ``jm_vpu_lanes_out``
      - reciprocal register, normalize and conversion of every lane, row reductions
    * - ``jm_vpu_out``
-     - beat queue, line packer, reduction lines, write port, completions
+     - beat queue, line packer, reduction lines, write stage and port, completions
    * - ``jm_vpu_pkg``
      - records passed between the blocks (``drain_ctrl_t``, ``vec_req_t``,
        ``ctrl_t``, ``operands_t``, ``src_beat_t``)
@@ -101,10 +101,25 @@ cycle after the read, so the RAM runs with HOLD clear. A beat is issued only whi
 fill stay below the queue depth, so the queue never overflows and the drain
 keeps one beat per cycle as long as the pipeline latency is below 127 cycles.
 
-Requests to the scratchpad leave through a holding register on each port.
-A request once shown is kept until the scratchpad accepts it, also during an
-abort, because the scratchpad requires it. Read data of a read accepted
-during an abort is dropped.
+Requests to the scratchpad leave through a holding register on the read port
+and a stage of two lines on the write port. A request once shown is kept
+until the scratchpad accepts it, also during an abort, because the
+scratchpad requires it. An abort drops the stage lines that were never shown.
+Read data of a read accepted during an abort is dropped.
+
+Each port registers the bank of its request (``jm_cfg::spad_bank_of``, the
+hash of ``jm_spad``) when the request is loaded. On the large build a
+post-process with 4-byte input reads one source line per beat, so its read
+has no slack. A post-process line that meets the shown read on its bank in
+its first cycle in the stage therefore lets the next line of the stage go
+first, or is shown one cycle later when that line is absent, is the last line
+of the command, is a reduction line or has the read's bank too. The line is
+shown late only while the beat queue holds fewer than 6 beats, well below its
+credit. The read then goes on, and a late line leaves a spare line in the
+stage, so later meetings swap lines at no cost. A line is passed over at most
+once. With other input formats and on the small build the source reads leave
+slack, and the read yields the bank to the write as described for
+``jm_spad``.
 
 Matmul drain
 ------------
@@ -240,6 +255,9 @@ The figures below follow from the structure.
    * - RAM macros of the held lines (128 x 64 bits)
      - 16
      - 8
+   * - Write stage
+     - 2 lines
+     - 2 lines
 
 Rates
 -----
@@ -327,6 +345,15 @@ held lines. The vectors are written anew before every command, often at the
 same address, so a line held from an earlier command would show as a
 difference.
 
+``dv/unit/vpu/tb_vpu_spad.sv`` runs the unit against ``jm_spad`` on both
+builds with every port ready. It loads the source through the DMA write
+port and runs post-processes of 24 and of 48 rows of 16 beats from FP32 to
+FP32, FP32 to BF16 and BF16 to FP32, with source at 0, destination at a
+quarter of the scratchpad plus 0, 3, 8, 11, 12 and 14 lines, and both
+strides 1,024 bytes. The destination is read back through the DMA read port
+and compared with the reference model. It fails when the added 24 rows take
+more than 16.010 cycles per row.
+
 The testbench also runs two drains of a full N tile with chan_scale and
 bias and the same vector lines, from two commands, with a post-process
 between them that keeps the unit from going idle. The vectors are rewritten
@@ -338,6 +365,10 @@ top-level tests. ``dv/sva/jm_vpu_chk.sv`` checks the handshakes, row order
 and queue credits in every simulation that holds the unit, and
 ``dv/sva/jm_vpu_src_chk.sv`` checks that a held vector line is read only
 after it has been written and behind every scratchpad read of its vector.
+``dv/sva/jm_vpu_out_chk.sv`` checks that a line is passed over once, that a
+late line is shown in the next cycle, that a passed line is shown after the
+line that went first, and that only post-process data lines other than the
+last go first.
 The fakeregfile_128x64 model in ``dv/models`` drives noise on its output in
 every cycle after the one that follows a read, so a RAM user that relies on
 a held output fails these tests.
