@@ -1,9 +1,9 @@
 Known issues
 ============
 
-Two top-level tests fail, ``dma_load_beside_matmul`` and
-``pp_rate_fp32_to_fp32``, both on the large build. They are listed with their build in ``dv/tests/known_failures.txt``, so ``make
-test-top-large`` reports them as known failures. Every figure below names
+One top-level test fails, ``dma_load_beside_matmul`` on the large build.
+It is listed with its build in ``dv/tests/known_failures.txt``, so ``make
+test-top-large`` reports it as a known failure. Every figure below names
 the make target that measured it and, where it was recorded, the commit.
 
 Features not built
@@ -91,22 +91,6 @@ The stimulus of each test is in ``dv/tests/README.rst`` (Test plan).
        beside the feeder at 0.825 lines per cycle, the rest at 1.0),
        which was not run. The figures come from monitors bound into ``jm_spad``
        and ``jm_cmd_retire`` for one run, which are not kept.
-
-   * - ``pp_rate_fp32_to_fp32``, large build, seed 2539
-     - An FP32 to FP32 post-process of 256 values per row with its
-       destination at 0x40200 takes 16.500 cycles per row of 16 source
-       beats (396 cycles for 24 rows against the test's pass figure of
-       387). At 0x40000, 0x40100 and 0x40300 it takes 16.000 to 16.042.
-       The small build passes.
-     - ``make top-large-pp_rate_fp32_to_fp32`` on the RTL of 34d016c,
-       and at ab8d2cd before the arbiter let the write go first
-     - Source and destination each take one scratchpad line per beat, so
-       neither port has slack. Where the two address streams fall on the
-       same bank in the same cycle, the cycle is lost on one side, and
-       giving the write the bank over the post-processor's own read
-       (which keeps BF16 to FP32 at 16.000) cannot remove it. A fix needs
-       a second access per bank and cycle or a placement of the stream
-       that avoids the collision, and was not attempted.
 
 Targets missed
 --------------
@@ -561,6 +545,18 @@ Limits of the design
      - ``make synth`` at 3c2caa6
      - A flop store of 128 lines per vector would hold 131,072 bits on the
        large build.
+   * - A post-process with 4-byte input on the large build whose
+       destination rows leave gaps between them can lose a cycle where
+       the end of a row meets the source read on a scratchpad bank.
+     - none in RTL. A cycle model of the two streams, fitted to the RTL,
+       gives up to 6 cycles over 48 added rows for some placements with
+       gaps, and at most 3 with packed rows
+     - none
+     - The next destination line goes first only when it lies on another
+       bank than the read, which always holds for the next line of the
+       scratchpad. Across a gap it can share the read's bank, and the line
+       is then shown late, which the beat queue absorbs only a few times
+       per command.
    * - A post-process with normalize spends one extra beat per row.
      - none
      - none

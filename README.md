@@ -82,7 +82,7 @@ counters.
 | exp, tanh and sigmoid in BF16 | 1 ULP | 0.500 ULP each | 589a89c | `make sfu-accuracy` |
 | DMA sustained rate, long load and store at 200-cycle latency, both builds | 1 beat per cycle | 1.000 | 6ed2abe | `make test-dma` |
 | DMA store of 100 rows of 1 to 6 lines at 8 cycles of B latency, both builds | 1 beat per cycle | 0.995 to 1.000 from the first to the last W beat | 2d13a79 | `make test-dma` |
-| Post-process of BF16 rows to FP32, 16 source beats per row, large build | 1 source beat per cycle | 16.000 cycles per row at every one of 16 destination offsets. FP32 to FP32 takes 16.500 at one of four offsets (known failure) | 34d016c | `make top-large-pp_rate_bf16_to_fp32`, `make top-large-pp_rate_fp32_to_fp32` |
+| Post-process of BF16 rows to FP32, 16 source beats per row, large build | 1 source beat per cycle | 16.000 cycles per row at every one of 16 destination offsets, and FP32 to FP32 and BF16 to BF16 at 16.000 at each of four offsets | 34d016c, 8781da4 | `make top-large-pp_rate_bf16_to_fp32`, `make top-large-pp_rate_fp32_to_fp32` |
 | Scratchpad worst wait of any requester | bounded | 15 cycles (8 for activations), proved | 46a01a4 | `make formal-spad` |
 | Worst setup slack before layout at 2.08 ns, ASAP7 slow corner, small build | 0 ns or more | 0.218 ns | a838706 | `make synth` |
 | The same, large build | 0 ns or more | 0.209 ns | 187d5e2 | `make synth` |
