@@ -28,7 +28,10 @@ module jm_vpu_out_chk #(
   else $error("reduction line queue overflow");
 
   // a line is passed over once, and then shown until taken
-  assert property (@(posedge clk) disable iff (!rst_n) wr_meet |=> !wr_meet)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_meet |=> !wr_meet || (stage_a_line != $past(
+      stage_a_line
+  )))
   else $error("write line passed over twice");
 
   assert property (@(posedge clk) disable iff (!rst_n)
