@@ -36,6 +36,8 @@ module tb_vpu_spad
   localparam int unsigned WATCHDOG = 20_000;
   // 16.000 cycles per row plus 0.010, in thousandths
   localparam int unsigned LIMIT_MILLI = ROW_BEATS * 1000 + 10;
+  // destination rows with a gap may lose a cycle where a row end meets the read
+  localparam int unsigned GAP_LIMIT_MILLI = ROW_BEATS * 1000 + 1000;
 
   typedef struct {
     string name;
@@ -305,7 +307,8 @@ module tb_vpu_spad
   endtask
 
   // 24 and then 48 rows at one placement, the added rows must take one cycle per source beat
-  task automatic measure(input format_t format, input int unsigned offset);
+  task automatic measure(input format_t format, input int unsigned offset,
+                         input int unsigned dst_stride, input int unsigned limit_milli);
     jm_pp_desc_t desc;
     string name;
     int unsigned cycles[2];
@@ -320,8 +323,9 @@ module tb_vpu_spad
     desc.src_addr = SPAD_ADDR_W'(SRC_BASE);
     desc.dst_addr = SPAD_ADDR_W'(DST_BASE + offset * LINE_BYTES);
     desc.src_stride = SPAD_ADDR_W'(STRIDE);
-    desc.dst_stride = SPAD_ADDR_W'(STRIDE);
-    name = $sformatf("%s, destination 0x%05x", format.name, desc.dst_addr);
+    desc.dst_stride = SPAD_ADDR_W'(dst_stride);
+    name =
+        $sformatf("%s, destination 0x%05x, stride 0x%0x", format.name, desc.dst_addr, dst_stride);
     for (int size = 0; size < 2; size++) begin
       desc.rows = 17'(size == 0 ? SHORT_ROWS : LONG_ROWS);
       refused[size][0] = rd_refused;
@@ -343,9 +347,9 @@ module tb_vpu_spad
         name, cycles[0], cycles[1], SHORT_ROWS, LONG_ROWS, per_row_milli / 1000,
         per_row_milli % 1000, ROW_BEATS, refused[0][0], refused[1][0], refused[0][1],
         refused[1][1], refused[0][2], refused[1][2], refused[0][3], refused[1][3], beat_fill_max);
-    if (per_row_milli == 0 || per_row_milli > LIMIT_MILLI) begin
+    if (per_row_milli == 0 || per_row_milli > limit_milli) begin
       $display("ERROR tb_vpu_spad rate %s: above %0d.%03d cycles per row", name,
-               LIMIT_MILLI / 1000, LIMIT_MILLI % 1000);
+               limit_milli / 1000, limit_milli % 1000);
       errors++;
     end
   endtask
@@ -353,6 +357,7 @@ module tb_vpu_spad
   initial begin
     format_t formats[3];
     int unsigned offsets[6];
+    int unsigned gap_offsets[2];
     int unsigned seed;
 
     formats[0] = '{"FP32 to FP32", PP_IN_FP32, OUT_FP32};
@@ -360,6 +365,7 @@ module tb_vpu_spad
     formats[2] = '{"BF16 to FP32", PP_IN_BF16, OUT_FP32};
     // destination lines past a quarter of the scratchpad, 0x40200 and so on in the large build
     offsets = '{8, 3, 11, 14, 12, 0};
+    gap_offsets = '{3, 8};
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -376,11 +382,18 @@ module tb_vpu_spad
 
     fill_source();
     foreach (formats[f]) begin
-      foreach (offsets[o]) measure(formats[f], offsets[o]);
+      foreach (offsets[o]) measure(formats[f], offsets[o], STRIDE, LIMIT_MILLI);
+    end
+
+    // destination rows two lines apart
+    foreach (formats[f]) begin
+      foreach (gap_offsets[o])
+      measure(formats[f], gap_offsets[o], STRIDE + 2 * LINE_BYTES, GAP_LIMIT_MILLI);
     end
 
     if (errors == 0) begin
-      $display("tb_vpu_spad %0d placements of %0d formats, PASSED", $size(offsets), $size(formats));
+      $display("tb_vpu_spad %0d placements of %0d formats, PASSED", $size(offsets) + $size
+               (gap_offsets), $size(formats));
     end else begin
       $display("ERROR tb_vpu_spad %0d checks failed", errors);
       $fatal(1);
