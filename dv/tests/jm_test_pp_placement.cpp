@@ -10,10 +10,13 @@ namespace jm {
 
 namespace {
 
-// Two commands of 12 and 24 rows differ by 12 rows of 16 source beats, so one lost cycle
-// shows as 16.083 cycles per row. The allowance covers the printed rounding only.
+// The figure is the difference of two commands of R and 2R rows divided by R, so one lost cycle
+// shows as 1/R. The allowance covers the printed rounding only. R is 24 on the large build,
+// because a command of 12 rows there can end one cycle early at a placement whose longer
+// commands run at 16.000. The small build takes 12 to keep its runs short.
 constexpr uint32_t kBeatsPerRow = 16;
-constexpr uint32_t kRows = 12;
+constexpr uint32_t kRowsLarge = 24;
+constexpr uint32_t kRowsSmall = 12;
 constexpr double kRounding = 0.01;
 constexpr uint32_t kSourceOffsets[] = {0x0, 0x40, 0x1C0};
 
@@ -59,36 +62,38 @@ uint32_t source_value(Tb& tb, uint8_t in_fmt) {
   }
 }
 
-std::string case_text(const Placement& placement, uint32_t cols) {
+std::string case_text(const Placement& placement, uint32_t cols, uint32_t rows) {
   char text[200];
   std::snprintf(text, sizeof text,
                 "post-process %s, %u values per row, src %s stride %u, dst %s stride %u, %u and "
                 "%u rows",
                 pair_name(placement.in_fmt, placement.out_fmt).c_str(), cols,
                 hex(placement.src).c_str(), placement.src_stride, hex(placement.dst).c_str(),
-                placement.dst_stride, kRows, 2 * kRows);
+                placement.dst_stride, rows, 2 * rows);
   return text;
 }
 
-// Post-processes of 12 and 24 packed rows of 16L values without flags, for every output format
-// of one input format, with the destination at each line of one bank period above a quarter of
-// the scratchpad. The large build runs every destination line with each of the three source
-// offsets. The small build runs one source offset per destination line, taken in turn, to keep
-// the run short. The last result of each pair is stored and compared with the model.
-void pp_placement_rate(Tb& tb, uint8_t in_fmt) {
+// Post-processes of R and 2R packed rows of 16L values without flags, from one input format to
+// each of the given output formats, with the destination at each line of one bank period above
+// a quarter of the scratchpad. The large build runs every destination line with each of the
+// three source offsets. The small build runs one source offset per destination line, taken in
+// turn, to keep the run short. The last result of each pair is stored and compared with the
+// model.
+void pp_placement_rate(Tb& tb, uint8_t in_fmt, const std::vector<uint8_t>& outputs) {
   start_engine(tb);
   steady_memory(tb, 0);
   MmSpace space(tb);
   uint32_t line = tb.cfg.line_bytes;
   uint32_t banks = tb.cfg.build == 0 ? 16 : 8;
   bool every_source = tb.cfg.build == 0;
+  uint32_t rows = tb.cfg.build == 0 ? kRowsLarge : kRowsSmall;
   uint32_t cols = kBeatsPerRow * tb.cfg.lanes;
   uint32_t base = tb.cfg.spad_bytes / 4;
   double expected = double(kBeatsPerRow);
 
   // source loaded once at 0, read from each offset
   uint32_t src_stride = cols * in_bytes(in_fmt);
-  uint32_t source_bytes = kSourceOffsets[2] + 2 * kRows * src_stride;
+  uint32_t source_bytes = kSourceOffsets[2] + 2 * rows * src_stride;
   std::vector<uint32_t> values(source_bytes / in_bytes(in_fmt));
   for (auto& value : values) value = source_value(tb, in_fmt);
   std::vector<uint8_t> data = words(values, in_bytes(in_fmt));
@@ -96,10 +101,8 @@ void pp_placement_rate(Tb& tb, uint8_t in_fmt) {
   tb.mem_write(source_mem, data.data(), data.size());
   mm_run(tb, {cmd_load_row(space.tag++, source_mem, 0, source_bytes)},
          source_bytes / tb.cfg.bus_bytes);
-  uint64_t result_mem = space.dest_take(2 * kRows * cols * 4);
+  uint64_t result_mem = space.dest_take(2 * rows * cols * 4);
 
-  std::vector<uint8_t> outputs = {kOutFp32, kOutBf16, kOutE4m3, kOutE5m2, kOutInt8};
-  if (in_fmt == kKindInt32 || in_fmt == kKindUint32) outputs.insert(outputs.begin(), kOutInt32);
   std::vector<Placement> placements;
   uint32_t turn = 0;
   for (uint8_t out_fmt : outputs) {
@@ -113,7 +116,7 @@ void pp_placement_rate(Tb& tb, uint8_t in_fmt) {
           PostArgs post;
           post.in_fmt = in_fmt;
           post.out_fmt = out_fmt;
-          post.rows = kRows << size;
+          post.rows = rows << size;
           post.cols = cols;
           post.src = placement.src;
           post.dst = placement.dst;
@@ -128,10 +131,10 @@ void pp_placement_rate(Tb& tb, uint8_t in_fmt) {
         uint64_t added = placement.cycles[1] > placement.cycles[0]
                              ? placement.cycles[1] - placement.cycles[0]
                              : 0;
-        placement.per_row = double(added) / double(kRows);
+        placement.per_row = double(added) / double(rows);
         placements.push_back(placement);
         tb.check(added > 0 && placement.per_row <= expected + kRounding,
-                 case_text(placement, cols) + ": " + ratio(placement.per_row) +
+                 case_text(placement, cols, rows) + ": " + ratio(placement.per_row) +
                      " cycles per row (" + std::to_string(placement.cycles[0]) + " and " +
                      std::to_string(placement.cycles[1]) + " busy cycles), expected " +
                      ratio(expected));
@@ -140,7 +143,7 @@ void pp_placement_rate(Tb& tb, uint8_t in_fmt) {
     }
 
     const Placement& last = placements.back();
-    uint32_t result_bytes = 2 * kRows * dst_stride;
+    uint32_t result_bytes = 2 * rows * dst_stride;
     mm_run(tb, {cmd_store_row(space.tag++, result_mem, last.dst, result_bytes)},
            result_bytes / tb.cfg.bus_bytes);
   }
@@ -175,17 +178,31 @@ void pp_placement_rate(Tb& tb, uint8_t in_fmt) {
   tb.note("RATE " + std::to_string(slow.size()) + " of " + std::to_string(placements.size()) +
           " placements above " + ratio(expected) + " cycles per row");
   for (size_t i = 0; i < slow.size() && i < 20; i++)
-    tb.note("RATE slow " + ratio(slow[i].per_row) + " " + case_text(slow[i], cols));
+    tb.note("RATE slow " + ratio(slow[i].per_row) + " " + case_text(slow[i], cols, rows));
 }
+
+const std::vector<uint8_t> kWideOutputs = {kOutFp32, kOutBf16};
+const std::vector<uint8_t> kByteOutputs = {kOutE4m3, kOutE5m2, kOutInt8};
+const std::vector<uint8_t> kIntegerWideOutputs = {kOutInt32, kOutFp32, kOutBf16};
 
 }  // namespace
 
-JM_TEST(pp_rate_placements_fp32) { pp_placement_rate(tb, kKindFp32); }
+JM_TEST(pp_rate_placements_fp32_wide) { pp_placement_rate(tb, kKindFp32, kWideOutputs); }
 
-JM_TEST(pp_rate_placements_bf16) { pp_placement_rate(tb, kKindBf16); }
+JM_TEST(pp_rate_placements_fp32_byte) { pp_placement_rate(tb, kKindFp32, kByteOutputs); }
 
-JM_TEST(pp_rate_placements_int32) { pp_placement_rate(tb, kKindInt32); }
+JM_TEST(pp_rate_placements_bf16_wide) { pp_placement_rate(tb, kKindBf16, kWideOutputs); }
 
-JM_TEST(pp_rate_placements_uint32) { pp_placement_rate(tb, kKindUint32); }
+JM_TEST(pp_rate_placements_bf16_byte) { pp_placement_rate(tb, kKindBf16, kByteOutputs); }
+
+JM_TEST(pp_rate_placements_int32_wide) { pp_placement_rate(tb, kKindInt32, kIntegerWideOutputs); }
+
+JM_TEST(pp_rate_placements_int32_byte) { pp_placement_rate(tb, kKindInt32, kByteOutputs); }
+
+JM_TEST(pp_rate_placements_uint32_wide) {
+  pp_placement_rate(tb, kKindUint32, kIntegerWideOutputs);
+}
+
+JM_TEST(pp_rate_placements_uint32_byte) { pp_placement_rate(tb, kKindUint32, kByteOutputs); }
 
 }  // namespace jm
