@@ -75,17 +75,15 @@ std::string case_text(const Placement& placement, uint32_t cols, uint32_t rows) 
 
 // Post-processes of R and 2R packed rows of 16L values without flags, from one input format to
 // each of the given output formats, with the destination at each line of one bank period above
-// a quarter of the scratchpad. The large build runs every destination line with each of the
-// three source offsets. The small build runs one source offset per destination line, taken in
-// turn, to keep the run short. The last result of each pair is stored and compared with the
-// model.
+// a quarter of the scratchpad. Each destination line takes one of the three source offsets in
+// turn, because every pairing would take about 3.5 CPU hours on the large build. The last
+// result of each pair is stored and compared with the model.
 void pp_placement_rate(Tb& tb, uint8_t in_fmt, const std::vector<uint8_t>& outputs) {
   start_engine(tb);
   steady_memory(tb, 0);
   MmSpace space(tb);
   uint32_t line = tb.cfg.line_bytes;
   uint32_t banks = tb.cfg.build == 0 ? 16 : 8;
-  bool every_source = tb.cfg.build == 0;
   uint32_t rows = tb.cfg.build == 0 ? kRowsLarge : kRowsSmall;
   uint32_t cols = kBeatsPerRow * tb.cfg.lanes;
   uint32_t base = tb.cfg.spad_bytes / 4;
@@ -108,38 +106,39 @@ void pp_placement_rate(Tb& tb, uint8_t in_fmt, const std::vector<uint8_t>& outpu
   for (uint8_t out_fmt : outputs) {
     uint32_t dst_stride = cols * out_bytes(out_fmt);
     for (uint32_t offset = 0; offset < banks; offset++) {
-      for (uint32_t src : kSourceOffsets) {
-        if (!every_source && src != kSourceOffsets[turn % 3]) continue;
-        Placement placement{in_fmt, out_fmt, src, base + offset * line,
-                            src_stride, dst_stride, {0, 0}, 0.0};
-        for (int size = 0; size < 2; size++) {
-          PostArgs post;
-          post.in_fmt = in_fmt;
-          post.out_fmt = out_fmt;
-          post.rows = rows << size;
-          post.cols = cols;
-          post.src = placement.src;
-          post.dst = placement.dst;
-          post.src_stride = src_stride;
-          post.dst_stride = dst_stride;
-          uint64_t before = tb.read_counter(reg::kCyclesLo);
-          tb.submit({cmd_post_full(space.tag++, post)});
-          mm_wait(tb, budget(post.rows * kBeatsPerRow));
-          placement.cycles[size] = tb.read_counter(reg::kCyclesLo) - before;
-        }
-
-        uint64_t added = placement.cycles[1] > placement.cycles[0]
-                             ? placement.cycles[1] - placement.cycles[0]
-                             : 0;
-        placement.per_row = double(added) / double(rows);
-        placements.push_back(placement);
-        tb.check(added > 0 && placement.per_row <= expected + kRounding,
-                 case_text(placement, cols, rows) + ": " + ratio(placement.per_row) +
-                     " cycles per row (" + std::to_string(placement.cycles[0]) + " and " +
-                     std::to_string(placement.cycles[1]) + " busy cycles), expected " +
-                     ratio(expected));
+      Placement placement{in_fmt, out_fmt, kSourceOffsets[turn++ % 3], base + offset * line,
+                          src_stride, dst_stride, {0, 0}, 0.0};
+      for (int size = 0; size < 2; size++) {
+        PostArgs post;
+        post.in_fmt = in_fmt;
+        post.out_fmt = out_fmt;
+        post.rows = rows << size;
+        post.cols = cols;
+        post.src = placement.src;
+        post.dst = placement.dst;
+        post.src_stride = src_stride;
+        post.dst_stride = dst_stride;
+        uint64_t before = tb.read_counter(reg::kCyclesLo);
+        tb.submit({cmd_post_full(space.tag++, post)});
+        mm_wait(tb, budget(post.rows * kBeatsPerRow));
+        placement.cycles[size] = tb.read_counter(reg::kCyclesLo) - before;
       }
-      turn++;
+
+      uint64_t added = placement.cycles[1] > placement.cycles[0]
+                           ? placement.cycles[1] - placement.cycles[0]
+                           : 0;
+      placement.per_row = double(added) / double(rows);
+      placements.push_back(placement);
+      std::string figure = ratio(placement.per_row) + " cycles per row (" +
+                           std::to_string(placement.cycles[0]) + " and " +
+                           std::to_string(placement.cycles[1]) + " busy cycles)";
+      tb.note("RATE " + case_text(placement, cols, rows) + ": " + figure);
+      tb.check(added > 0 && placement.per_row <= expected + kRounding,
+               case_text(placement, cols, rows) + ": " + figure + ", expected " +
+                   ratio(expected));
+
+      // a run stopped by the wall-clock limit keeps the figures it has
+      std::fflush(stdout);
     }
 
     const Placement& last = placements.back();
