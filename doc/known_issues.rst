@@ -548,15 +548,17 @@ Limits of the design
    * - A post-process with 4-byte input on the large build whose
        destination rows leave gaps between them can lose a cycle where
        the end of a row meets the source read on a scratchpad bank.
-     - none in RTL. A cycle model of the two streams, fitted to the RTL,
-       gives up to 6 cycles over 48 added rows for some placements with
-       gaps, and at most 3 with packed rows
-     - none
-     - The next destination line goes first only when it lies on another
-       bank than the read, which always holds for the next line of the
-       scratchpad. Across a gap it can share the read's bank, and the line
-       is then shown late, which the beat queue absorbs only a few times
-       per command.
+     - 16.041 cycles per row of 16 beats from FP32 to FP32 at destination
+       0x400C0 with a destination stride of 0x480, and 16.000 at 0x40200
+       with the same stride and at every placement of packed rows
+     - ``make test-vpu`` (``tb_vpu_spad``, large build)
+     - The next destination line goes first when it lies on another bank
+       than the read. Two lines in a row of one bank (lines 0x7F and 0x80
+       of every 256, or the last line of a row and the first of the next
+       across a gap) leave no choice, and the line is then shown late,
+       which the beat queue absorbs only a few times per command. A third
+       line in the write stage would remove most of these cases and was not
+       built.
    * - A post-process with normalize spends one extra beat per row.
      - none
      - none

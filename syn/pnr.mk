@@ -117,7 +117,7 @@ pnr_design_vpu_lane_out := jm_vpu_lane_out
 pnr_design_vpu_reduce := jm_vpu_reduce
 pnr_params_vpu_reduce := LANES 4
 pnr_design_vpu_out := jm_vpu_out
-pnr_params_vpu_out := $(pnr_vpu_lines) SLOT_BITS 3 BEAT_DEPTH jm_vpu_pkg::BEAT_DEPTH
+pnr_params_vpu_out := $(PNR_SMALL) $(pnr_vpu_lines) SLOT_BITS 3 BEAT_DEPTH jm_vpu_pkg::BEAT_DEPTH
 
 # special-function lane, by part. One CORDIC stage stands for the 73
 pnr_design_sfu_reduce := jm_sfu_reduce
