@@ -288,14 +288,12 @@ carries the 0.52 ns port delays on every port.
        SDC, no wires
      - ``make synth`` of the tops was not run after the change.
    * - ``make synth`` on the RTL of this tree
-     - Not run since the abort controls of ``jm_cmd_control`` and
-       ``jm_cmd_retire``, the failure tracking of ``jm_seq`` and
-       ``jm_dma``, the beat ring of ``jm_dma_wr_buf`` and the read yield
-       of ``jm_spad_arb`` changed. Of the rows that hold them,
-       ``cmd_control``, ``cmd_retire``, ``dma_agen_rd``, ``dma_agen_wr``
-       and ``dma_wr_buf`` (reduced) passed layout on the changed RTL, and
-       ``spad``, ``seq``, ``seq_large``, ``cmd``, ``dma``, ``dma_rd`` and
-       ``dma_wr`` have no layout.
+     - Not run since the abort and CLEAR_ERROR controls of
+       ``jm_cmd_control`` and ``jm_cmd_retire``, the failure tracking of
+       ``jm_seq`` and ``jm_dma``, the beat ring of ``jm_dma_wr_buf``, the
+       read yield of ``jm_spad_arb`` and the write stage of
+       ``jm_vpu_out`` changed. The rows that hold them are listed with
+       their layout results in ``syn/README.rst`` (Layout results).
      - ``make pnr-<row>`` (``syn/README.rst``, Layout results)
      - A synthesis of the tops takes about 7 GB and did not fit beside
        the layouts and the large-build tests. The write buffer at full
