@@ -353,7 +353,8 @@ quarter of the scratchpad plus 0, 3, 8, 11, 12 and 14 lines, and both
 strides 1,024 bytes. The destination is read back through the DMA read port
 and compared with the reference model. It fails when the added 24 rows take
 more than 16.010 cycles per row. The same three conversions then run with
-destination rows two lines apart (a destination stride of 1,152 bytes) at 3
+destination rows two lines apart (a destination stride of 1,152 bytes on the
+large build and 1,088 on the small build) at 3
 and 8 lines past the quarter, where a row end may cost a cycle, so the limit
 is 17.000 cycles per row.
 
