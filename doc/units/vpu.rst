@@ -354,9 +354,8 @@ strides 1,024 bytes. The destination is read back through the DMA read port
 and compared with the reference model. It fails when the added 24 rows take
 more than 16.010 cycles per row. The same three conversions then run with
 destination rows two lines apart (a destination stride of 1,152 bytes on the
-large build and 1,088 on the small build) at 3
-and 8 lines past the quarter, where a row end may cost a cycle, so the limit
-is 17.000 cycles per row.
+large build and 1,088 on the small build) at 3 and 8 lines past the quarter,
+where a row end may cost a cycle, so the limit is 17.000 cycles per row.
 
 The testbench also runs two drains of a full N tile with chan_scale and
 bias and the same vector lines, from two commands, with a post-process
