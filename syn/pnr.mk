@@ -118,6 +118,9 @@ pnr_design_vpu_reduce := jm_vpu_reduce
 pnr_params_vpu_reduce := LANES 4
 pnr_design_vpu_out := jm_vpu_out
 pnr_params_vpu_out := $(PNR_SMALL) $(pnr_vpu_lines) SLOT_BITS 3 BEAT_DEPTH jm_vpu_pkg::BEAT_DEPTH
+# the write address of the beat queue's register files missed hold by 13 ps at BC after
+# routing, so hold is repaired with a margin of 20 ps
+pnr_flow_vpu_out := HOLD_SLACK_MARGIN=20
 
 # special-function lane, by part. One CORDIC stage stands for the 73
 pnr_design_sfu_reduce := jm_sfu_reduce
