@@ -1,9 +1,10 @@
 Known issues
 ============
 
-One top-level test fails, ``dma_load_beside_matmul`` on the large build.
-It is listed with its build in ``dv/tests/known_failures.txt``, so ``make
-test-top-large`` reports it as a known failure. Every figure below names
+Seven top-level tests fail, all on the large build:
+``dma_load_beside_matmul`` and six of the eight ``pp_rate_placements_``
+tests. They are listed with their build in ``dv/tests/known_failures.txt``,
+so ``make test-top-large`` reports them as known failures. Every figure below names
 the make target that measured it and, where it was recorded, the commit.
 
 Features not built
@@ -54,6 +55,21 @@ The stimulus of each test is in ``dv/tests/README.rst`` (Test plan).
      - Figure
      - Measured by
      - Cause and fix
+   * - ``pp_rate_placements_fp32_wide``, ``_fp32_byte``, ``_int32_wide``,
+       ``_int32_byte``, ``_uint32_wide`` and ``_uint32_byte``, large build,
+       seeds 2551, 2552 and 2555 to 2558
+     - In each, one placement of a 4-byte input with packed rows takes
+       16.042 cycles per row over the 24 added rows (538 and 923 busy
+       cycles for 24 and 48 rows, one cycle more than the others), against
+       the test's pass figure of 16.010: FP32, INT32 and UINT32 to BF16 at
+       destination 0x40300 or 0x403C0 and to INT8 at 0x40180. Every other
+       placement of the 22 format pairs takes 16.000, and both BF16 tests
+       pass. The small build passes.
+     - ``make top-large-pp_rate_placements_<group>`` at 9b40eeb
+     - The cycle is lost once per command, which the Rates section of the
+       interface specification allows for packed rows, while the test
+       allows none. It has not been traced to its line. The write stage
+       loses a cycle where it has no line to swap (Limits of the design).
    * - ``dma_load_beside_matmul``, large build, seed 2352
      - A matmul and 18 loads of 64 KiB take 30,084 busy cycles together
        at read latency 0 (0.625 of the longer one's rate, 0.613 load beats
