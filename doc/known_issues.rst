@@ -70,6 +70,15 @@ The stimulus of each test is in ``dv/tests/README.rst`` (Test plan).
        interface specification allows for packed rows, while the test
        allows none. It has not been traced to its line. The write stage
        loses a cycle where it has no line to swap (Limits of the design).
+   * - ``mm_dr7_u8_mem``, large build, seed 2307
+     - Stopped at the wall-clock limit of 3,600 s of ``run_top.sh`` in the
+       full run beside two layouts. Run again with a limit of 7,200 s
+       beside one layout, it passed in 3,210 s of wall time and 3,334 CPU
+       seconds.
+     - ``make test-top-large`` at ecc49d4, and the rerun by
+       ``run_top.sh`` with ``JM_TEST_TIMEOUT=7200``
+     - The test needs nearly the whole limit of a large-build run, so it
+       times out whenever the machine is shared. The limit was not raised.
    * - ``dma_load_beside_matmul``, large build, seed 2352
      - A matmul and 18 loads of 64 KiB take 30,084 busy cycles together
        at read latency 0 (0.625 of the longer one's rate, 0.613 load beats

@@ -82,7 +82,8 @@ counters.
 | exp, tanh and sigmoid in BF16 | 1 ULP | 0.500 ULP each | 589a89c | `make sfu-accuracy` |
 | DMA sustained rate, long load and store at 200-cycle latency, both builds | 1 beat per cycle | 1.000 | 6ed2abe | `make test-dma` |
 | DMA store of 100 rows of 1 to 6 lines at 8 cycles of B latency, both builds | 1 beat per cycle | 0.995 to 1.000 from the first to the last W beat | 2d13a79 | `make test-dma` |
-| Post-process of BF16 rows to FP32, 16 source beats per row, large build | 1 source beat per cycle | 16.000 cycles per row at every one of 16 destination offsets, and FP32 to FP32 and BF16 to BF16 at 16.000 at each of four offsets | 34d016c, 8781da4 | `make top-large-pp_rate_bf16_to_fp32`, `make top-large-pp_rate_fp32_to_fp32` |
+| Post-process, 16 source beats per row, packed rows, large build | 1 source beat per cycle | 16.000 cycles per row for every one of the 22 format pairs at 16 destination offsets, except one offset each of six groups with 4-byte input at 16.042 (one cycle once per command, known failures) | 9b40eeb | `make top-large-pp_rate_placements_<group>` |
+| The same with destination rows two lines apart | 1 source beat per cycle, less a cycle per row end (Rates) | 16.000, and 16.041 from FP32 to FP32 at destination 0x400C0 | 42e2620 | `make test-vpu` |
 | Scratchpad worst wait of any requester | bounded | 15 cycles (8 for activations), proved | 46a01a4 | `make formal-spad` |
 | Worst setup slack before layout at 2.08 ns, ASAP7 slow corner, small build | 0 ns or more | 0.218 ns | a838706 | `make synth` |
 | The same, large build | 0 ns or more | 0.209 ns | 187d5e2 | `make synth` |
@@ -95,11 +96,18 @@ counters.
 | The same beside the large-build tests and two layouts on the same 8 cores | 30 minutes | 1,789 s, 123.4 CPU minutes (6,837 s user, 565 s system), every target passed | a0f360a | `.ci/run` |
 | `.ci/run` on a fresh clone, 2 cores | 100 CPU minutes, so that 2 cores finish within an hour | 90.7 CPU minutes (5,151 s user, 288 s system), 4,013 s beside a layout on all cores | 187d5e2 | `.ci/run` |
 
-The large build's top-level tests passed in `make test-top-large` on
-72fe6a3, whose RTL is that of the current tree: 169 passed, 0 failed and
-2 known failures (`dma_load_beside_matmul` and `pp_rate_fp32_to_fp32`),
-in about 50 minutes with six jobs beside CI and two layouts (9,128 CPU
-seconds for the 168 runs).
+The large build's top-level tests ran in `make test-top-large` on
+ecc49d4, whose RTL is that of the current tree: of the 172 runs 170 passed, 1 failed and
+1 was a known failure (`dma_load_beside_matmul`), in 25,483 CPU seconds
+with five jobs beside two layouts, and the three Python checks of the
+dumps passed. The failure is
+`mm_dr7_u8_mem`, which reached the run script's wall-clock limit of
+3,600 s on the loaded machine. Run again alone with `JM_TEST_TIMEOUT=7200`
+beside one layout, it passed in 3,210 s of wall time and 3,334 CPU
+seconds, so on the large build it needs nearly the whole limit. The eight
+`pp_rate_placements_` tests, added after that run, ran on 9b40eeb (same
+RTL): 2 passed and 6 failed by one cycle each, which are listed as known
+failures.
 
 ## Layout
 
