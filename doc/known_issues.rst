@@ -141,9 +141,9 @@ Targets missed
        large build (87.1% at 907a750, not a target, bounded by the drain
        of four-byte results).
    * - Layout of every unit at 2.08 ns at the WC and BC corners
-     - 32 of the 58 rows pass with the port delays of the interface
-       specification on the current RTL, 5 passed with the earlier
-       minimum input delay of 0.20 ns and 21 have no result
+     - 37 of the 58 rows pass with the port delays of the interface
+       specification on the current RTL, 2 passed with the earlier
+       minimum input delay of 0.20 ns and 19 have no result
      - ``make pnr``, each row on its own commit (``syn/README.rst``,
        Layout)
      - Rows not reached in the time available, and the reasons of the
@@ -348,9 +348,9 @@ its figures and commit is in ``syn/README.rst`` (Layout).
      - Reason
    * - ``seq``, ``seq_large``, ``dma_rd_pack``, ``cmd_decode``,
        ``feed_wtcol``, ``spad``, ``pe_col``, ``acc_slice_large``,
-       ``vpu_src``, ``vpu_reduce``, ``vpu_out``, ``sfu_reduce``, and the
-       cut rows ``cmd``, ``dma``, ``dma_rd``, ``dma_wr``, ``feed``,
-       ``pe_array``, ``colred`` and ``vpu``
+       ``vpu_src``, ``vpu_reduce``, ``sfu_reduce``, and the cut rows
+       ``cmd``, ``dma``, ``dma_rd``, ``dma_wr``, ``feed``, ``pe_array``
+       and ``colred``
      - Not run
      - ``make pnr-report``
      - Not reached in the time available. The rows are laid out two or
@@ -358,9 +358,9 @@ its figures and commit is in ``syn/README.rst`` (Layout).
        53 minutes each with 2 or 3 threads on a shared machine. The
        sequencer, ``cmd_decode``, ``feed_wtcol``, ``spad``, ``pe_col`` and
        ``acc_slice_large`` need an hour or more each, and ``spad`` about
-       19 GB. ``spad``, ``seq``, ``seq_large``, ``cmd``, ``dma``,
-       ``dma_rd`` and ``dma_wr`` hold RTL that changed in the current
-       tree.
+       19 GB, as the cut row ``vpu`` did. None of them holds RTL that
+       changed since 8f7d09a, and ``spad`` has the same RTLIL as there
+       (``syn/same_rtlil.py``).
    * - ``acc`` (cut row)
      - No result. The out-of-memory killer stopped the detailed router at
        23.9 GB in its third guide iteration, on a core of 190 um at 1.5%
@@ -369,15 +369,14 @@ its figures and commit is in ``syn/README.rst`` (Layout).
      - The router's memory grows with the core area. Since fd26977 the
        cut rows under 20% place their pins on two layers of each
        direction, and ``acc`` runs at 6%, which has not been laid out.
-   * - ``sb``, ``axi_mst_large``, ``dma_intake``, ``cmd_fetch``,
-       ``feed_wt``
+   * - ``axi_mst_large``, ``cmd_fetch``
      - Passed with the earlier minimum input delay of 0.20 ns
      - ``make pnr-<row>`` on the commits of ``syn/README.rst`` (Layout
        results)
      - Not laid out again with the 0.10 ns of the current SDC in the time
        available. Their hold at BC depends on it wherever an input enters
-       a flop directly, as in the 32 rows laid out again, which needed 0
-       to 1,097 hold buffers.
+       a flop directly, as in the rows laid out again, which needed 0
+       to HOLD_MAX hold buffers.
    * - Hold margin of inputs that enter a flop directly
      - The least hold slack after routing is 3 ps at BC in ``acc_slice``
        and 3 ps at WC in ``feed_launch``, with 700 and 160 hold buffers
@@ -574,7 +573,7 @@ Limits of the design
      - 16.041 cycles per row of 16 beats from FP32 to FP32 at destination
        0x400C0 with a destination stride of 0x480, and 16.000 at 0x40200
        with the same stride and at every placement of packed rows
-     - ``make test-vpu`` (``tb_vpu_spad``, large build)
+     - ``make test-vpu-rate`` (``tb_vpu_spad``, large build)
      - The next destination line goes first when it lies on another bank
        than the read. Two lines in a row of one bank (lines 0x7F and 0x80
        of every 256, or the last line of a row and the first of the next

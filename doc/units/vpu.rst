@@ -345,9 +345,9 @@ held lines. The vectors are written anew before every command, often at the
 same address, so a line held from an earlier command would show as a
 difference.
 
-``dv/unit/vpu/tb_vpu_spad.sv`` runs the unit against ``jm_spad`` on both
-builds with every port ready. It loads the source through the DMA write
-port and runs post-processes of 24 and of 48 rows of 16 beats from FP32 to
+``make test-vpu-rate`` runs ``dv/unit/vpu/tb_vpu_spad.sv``, the unit against
+``jm_spad``, on both builds with every port ready. It loads the source
+through the DMA write port and runs post-processes of 24 and of 48 rows of 16 beats from FP32 to
 FP32, FP32 to BF16 and BF16 to FP32, with source at 0, destination at a
 quarter of the scratchpad plus 0, 3, 8, 11, 12 and 14 lines, and both
 strides 1,024 bytes. The destination is read back through the DMA read port

@@ -84,8 +84,7 @@ $(BUILD_DIR)/unit-vpu-spad-large/Vtb_vpu_spad $(BUILD_DIR)/unit-vpu-spad-small/V
 .PHONY: test-vpu build-vpu
 VPU_BINARIES := $(BUILD_DIR)/unit-vpu-mul/Vtb_fp32_mul $(BUILD_DIR)/unit-vpu-cvt/Vtb_cvt \
 	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-reduce-$(build)/Vtb_reduce) \
-	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu) \
-	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-spad-$(build)/Vtb_vpu_spad)
+	$(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-pp-$(build)/Vtb_vpu)
 
 build-vpu: $(VPU_BINARIES)
 
@@ -115,6 +114,18 @@ test-vpu: $(VPU_BINARIES)
 	    grep -E "^(ERROR|tb_|%Error|%Fatal)" $(BUILD_DIR)/unit-vpu-pp-$(build)/seed$$seed.log | head -n 30; \
 	    $(call unit_fail_fast,status); \
 	  done;) \
+	exit $$status
+
+# The rates against the real scratchpad are a target of their own, so that the mutant copies
+# of the post-processor, whose rows name test-vpu, do not build and run this testbench.
+UNIT_TESTS += test-vpu-rate
+VPU_RATE_BINARIES := $(foreach build,$(BUILDS),$(BUILD_DIR)/unit-vpu-spad-$(build)/Vtb_vpu_spad)
+
+.PHONY: test-vpu-rate build-vpu-rate
+build-vpu-rate: $(VPU_RATE_BINARIES)
+
+test-vpu-rate: $(VPU_RATE_BINARIES)
+	@status=0; \
 	$(foreach build,$(BUILDS), \
 	  $(BUILD_DIR)/unit-vpu-spad-$(build)/Vtb_vpu_spad +seed=1 $(call unit_random_start,1) \
 	    +verilator+coverage+file+$(BUILD_DIR)/unit-vpu-spad-$(build)/seed1.dat \

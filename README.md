@@ -83,11 +83,11 @@ counters.
 | DMA sustained rate, long load and store at 200-cycle latency, both builds | 1 beat per cycle | 1.000 | 6ed2abe | `make test-dma` |
 | DMA store of 100 rows of 1 to 6 lines at 8 cycles of B latency, both builds | 1 beat per cycle | 0.995 to 1.000 from the first to the last W beat | 2d13a79 | `make test-dma` |
 | Post-process, 16 source beats per row, packed rows, large build | 1 source beat per cycle | 16.000 cycles per row for every one of the 22 format pairs at 16 destination offsets, except one offset each of six groups with 4-byte input at 16.042 (one cycle once per command, known failures) | 9b40eeb | `make top-large-pp_rate_placements_<group>` |
-| The same with destination rows two lines apart | 1 source beat per cycle, less a cycle per row end (Rates) | 16.000, and 16.041 from FP32 to FP32 at destination 0x400C0 | 42e2620 | `make test-vpu` |
+| The same with destination rows two lines apart | 1 source beat per cycle, less a cycle per row end (Rates) | 16.000, and 16.041 from FP32 to FP32 at destination 0x400C0 | 42e2620 | `make test-vpu-rate` |
 | Scratchpad worst wait of any requester | bounded | 15 cycles (8 for activations), proved | 46a01a4 | `make formal-spad` |
 | Worst setup slack before layout at 2.08 ns, ASAP7 slow corner, small build | 0 ns or more | 0.218 ns | a838706 | `make synth` |
 | The same, large build | 0 ns or more | 0.209 ns | 187d5e2 | `make synth` |
-| Layout of every unit at 2.08 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met, 32 of 58 rows pass on the current RTL and SDC, 5 passed with the earlier minimum input delay, 21 have no result | per row | `make pnr` |
+| Layout of every unit at 2.08 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met, 37 of 58 rows pass on the current RTL and SDC, 2 passed with the earlier minimum input delay, 19 have no result | per row | `make pnr` |
 | Gate-level checks of the small build | one top-level test on the top netlist, every unit netlist leaves reset with known control outputs | not met. All 24 unit and block netlists pass the X check, and `gemm_s8_s8` and `pp_softmax` pass with the datapath as netlists under the RTL top. The whole top netlist has not run a test | a838706 | `make gates-x`, `make gates-mixed`, `make gates-top` |
 | Line and branch coverage of `rtl/`, unit testbenches and small-build top-level tests | 90% of each | 98.8% of lines (3,223 of 3,263), 98.0% of branches (1,880 of 1,918), 151 of 151 cover points | 187d5e2 | `make coverage` |
 | The same with the large build's top-level tests | 90% of each | 98.5% of lines (3,186 of 3,234), 96.9% of branches (1,793 of 1,850), 151 of 151 cover points | 36187e2 | `make coverage-large` |
@@ -113,9 +113,9 @@ failures.
 
 `make pnr` lays out the units one at a time with OpenROAD-flow-scripts
 on ASAP7 at 2.08 ns, with the port delays of `doc/interface.rst` (Port
-timing) on every port. 32 of the 58 rows pass with those delays on the
-RTL of the current tree, 5 more passed with the earlier minimum input
-delay of 0.20 ns and were not laid out again, and 21 have no result. `syn/README.rst`
+timing) on every port. 37 of the 58 rows pass with those delays on the
+RTL of the current tree, 2 more passed with the earlier minimum input
+delay of 0.20 ns and were not laid out again, and 19 have no result. `syn/README.rst`
 (Layout) gives every row with its figures and commit, and
 `doc/known_issues.rst` (Layout) the reason for each row that does not
 pass.
