@@ -127,6 +127,19 @@ Targets missed
      - Result
      - Measured by
      - Reason
+   * - ``.ci/run`` within 30 minutes and about 120 CPU minutes on 8
+       cores
+     - 2,978 s and 276.9 CPU minutes, every target passed. ``make
+       mutants`` took 7,969 CPU s and ``make test`` 7,460, against 3,000
+       or less each on earlier runs.
+     - ``.ci/run`` on a fresh clone of a1d14a6 with an empty HOME, beside
+       one layout of 3 threads
+     - The 8 mutant copies of the post-processor ran ``test-vpu``, which
+       then built and ran the new rate testbench against the scratchpad
+       on both builds. From 685819f that testbench is ``test-vpu-rate``,
+       which ``make test`` runs once and the mutants do not, and CI was
+       not run again on it. The large build's rate run takes about 16
+       minutes of the test target.
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be run. The same GEMM streamed from memory at 1-cycle

@@ -94,6 +94,7 @@ counters.
 | Mutants of `dv/mutants/table.csv`, small build | every survivor killed by a new test or proved equivalent, at most two waived | 100 rows, 91 killed, 9 proved equivalent, none waived | c60aca2, f98d504 | `make mutants-run`, `make mutants-equiv` |
 | `.ci/run` on a fresh clone, 8 cores | 30 minutes | 762 s, 89.4 CPU minutes (5,077 s user, 290 s system) | 187d5e2 | `.ci/run` |
 | The same beside the large-build tests and two layouts on the same 8 cores | 30 minutes | 1,789 s, 123.4 CPU minutes (6,837 s user, 565 s system), every target passed | a0f360a | `.ci/run` |
+| The same beside one layout, 8 cores | 30 minutes | 2,978 s, 276.9 CPU minutes, every target passed; the mutant copies then still built the post-process rate testbench (known issues) | a1d14a6 | `.ci/run` |
 | `.ci/run` on a fresh clone, 2 cores | 100 CPU minutes, so that 2 cores finish within an hour | 90.7 CPU minutes (5,151 s user, 288 s system), 4,013 s beside a layout on all cores | 187d5e2 | `.ci/run` |
 
 The large build's top-level tests ran in `make test-top-large` on
