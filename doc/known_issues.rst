@@ -389,7 +389,7 @@ its figures and commit is in ``syn/README.rst`` (Layout).
      - Not laid out again with the 0.10 ns of the current SDC in the time
        available. Their hold at BC depends on it wherever an input enters
        a flop directly, as in the rows laid out again, which needed 0
-       to HOLD_MAX hold buffers.
+       to 1,839 hold buffers.
    * - Hold margin of inputs that enter a flop directly
      - The least hold slack after routing is 3 ps at BC in ``acc_slice``
        and 3 ps at WC in ``feed_launch``, with 700 and 160 hold buffers
