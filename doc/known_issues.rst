@@ -4,7 +4,9 @@ Known issues
 Seven top-level tests fail, all on the large build:
 ``dma_load_beside_matmul`` and six of the eight ``pp_rate_placements_``
 tests. They are listed with their build in ``dv/tests/known_failures.txt``,
-so ``make test-top-large`` reports them as known failures. Every figure below names
+so ``make test-top-large`` reports them as known failures.
+``mm_dr7_u8_mem`` reached the wall-clock limit of a run in the full
+large-build run and passed when run again with a longer limit. Every figure below names
 the make target that measured it and, where it was recorded, the commit.
 
 Features not built
