@@ -140,8 +140,9 @@ Targets missed
        then built and ran the new rate testbench against the scratchpad
        on both builds. From 685819f that testbench is ``test-vpu-rate``,
        which ``make test`` runs once and the mutants do not, and CI was
-       not run again on it. The large build's rate run takes about 16
-       minutes of the test target.
+       not run again on it. Its large-build run took 16 minutes of wall
+       time in that CI run and 3 minutes in ``make test-vpu-rate`` on
+       685819f with the machine nearly idle.
    * - 90% array utilization on a 512 x 512 x 512 INT8 GEMM in the
        scratchpad, small build
      - Cannot be run. The same GEMM streamed from memory at 1-cycle
