@@ -103,8 +103,8 @@ ecc49d4, whose RTL is that of the current tree: of the 172 runs 170 passed, 1 fa
 with five jobs beside two layouts, and the three Python checks of the
 dumps passed. The failure is
 `mm_dr7_u8_mem`, which reached the run script's wall-clock limit of
-3,600 s on the loaded machine. Run again alone with `JM_TEST_TIMEOUT=7200`
-beside one layout, it passed in 3,210 s of wall time and 3,334 CPU
+3,600 s on the loaded machine. Run again by itself with
+`JM_TEST_TIMEOUT=7200`, beside one layout, it passed in 3,210 s of wall time and 3,334 CPU
 seconds, so on the large build it needs nearly the whole limit. The eight
 `pp_rate_placements_` tests, added after that run, ran on 9b40eeb (same
 RTL): 2 passed and 6 failed by one cycle each, which are listed as known
